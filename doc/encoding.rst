@@ -153,8 +153,8 @@ horizontal (1), vertical (2), plane (3), and a tie keeps the earlier mode.
 Quantization parameters
 -----------------------
 
-With a fixed QP every macroblock uses the job's QP. Rate control, which sets the QP of each
-macroblock, is specified in its own section when it is built. The chroma QP is
+With a fixed QP (RC_ENABLE 0) every macroblock uses the job's QP. With rate control on, the QP
+of each macroblock is set as the section Rate control below describes. The chroma QP is
 ``QPc = table[Clip3(0, 51, QP + chroma_qp_offset)]`` with the standard's table (clause 8.5.8):
 values below 30 map to themselves, and 30 to 51 map to 29, 30, 31, 32, 32, 33, 34, 34, 35, 35,
 36, 36, 37, 37, 37, 38, 38, 38, 39, 39, 39, 39.
@@ -387,14 +387,81 @@ Emulation prevention turns each word into three bytes in the stream (``00 00 03`
 96 bits per word of the formula. The writer can produce ``k`` without a divider by subtracting 96
 per word from the excess until it is no longer positive.
 
+Rate control
+------------
+
+Rate control is on for a job with RC_ENABLE 1. The job gives the frame target ``T``
+(TARGET_BITS), the initial QP ``QPJ`` (QP), the bounds ``QPMIN`` and ``QPMAX``, and the AQ strength
+``s`` (0 to 7). ``T`` counts macroblock bits as defined under Bits per macroblock, summed over the
+frame, so parameter sets, slice headers, alignment bits and emulation prevention bytes are not
+part of it. Every QP below depends only on the source frame, the job and the exact bit counts
+of earlier macroblocks, so it never depends on timing. No rule needs a divider.
+
+Logarithm
+~~~~~~~~~
+
+``L(x)`` is a base-2 logarithm in eighths, for ``x`` of at least 1. With ``p`` the position of
+the most significant one of ``x`` (``floor(log2(x))``) and ``f`` the three bits below it (bits
+``p - 1`` to ``p - 3`` of ``x``, a missing bit below bit 0 counted as 0)::
+
+    L(x) = 8 * p + f
+
+Row QP
+~~~~~~
+
+Row ``r`` of macroblocks (``r`` from 0 to ``HM - 1``) gets the row QP ``QPR(r)``::
+
+    QPR(0) = QPR(1) = QPJ
+
+For ``r`` of 2 or more, ``U`` is the sum of the bits of every macroblock in rows 0 to ``r - 2``,
+``b`` the sum over row ``r - 2`` alone, and ``N = HM - r + 1`` the number of rows from ``r - 1`` to
+the end of the frame::
+
+    if U >= T:      dq = 3
+    elif b == 0:    dq = -3
+    else:           dq = Clip3(-3, 3, (3 * (L(b * N) - L(T - U)) + 2) >> 2)
+    QPR(r) = Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)
+
+``dq`` compares the bits that row ``r - 2`` would need for every remaining row with what is left
+of the target, and a QP step of 6 halves the bits, so ``3/4`` of a difference in eighths of a
+power of two is the step. Each row corrects the row two above it, because the bits of row
+``r - 1`` are not yet known when row ``r`` starts. ``U``, ``b`` and ``T - U`` are held in 32 bits
+and ``b * N`` in 41 bits, none of which can overflow.
+
+Adaptive quantization
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``s`` above 0, each macroblock adds an offset to its row QP from its ``activity`` (coarse
+decision) relative to a running average over the frame in raster order. With ``la = L(activity)``
+when ``activity`` is at least 1 and ``la = 0`` otherwise, and the average ``avg`` (in 64ths of a
+power of two) starting at ``la << 3`` on macroblock 0 of the frame::
+
+    offset = Clip3(-6, 6, (s * (la - (avg >> 3)) + 8) >> 4)
+    avg    = avg + (((la << 3) - avg) >> 4)         after the offset is taken
+
+``avg`` is held as an unsigned number of 11 bits. At strength 4, twice the average activity adds
+2 to the QP. With ``s`` of 0 the offset is 0.
+
+Macroblock QP
+~~~~~~~~~~~~~
+
+The QP of the macroblock at row ``r``::
+
+    QP = Clip3(QPMIN, QPMAX, QPR(r) + offset)
+
+This is the QP that the macroblock is quantized and reconstructed with. The QP that its
+``mb_qp_delta`` codes, and that the next macroblock predicts from, follows the rules under
+Macroblock layer, so an Intra 8x8 macroblock whose coded block pattern is 0 keeps ``QP_pred``.
+All its levels are zero, so its reconstruction is the prediction, whichever of the two values is
+used.
+
 Rules not yet in force
 ----------------------
 
-Rate control, adaptive quantization and the hard byte cap are specified when they are built.
-Two rules are already fixed for them. The byte count that the cap uses must include the
-emulation prevention bytes, at a macroblock boundary defined with the cap. The push-time floor
-and the reserve must allow for the growth that emulation prevention causes in the reduced
-macroblocks, up to 3/2 of their raw bytes.
+The hard byte cap is specified when it is built. Two rules are already fixed for it. The byte
+count that the cap uses must include the emulation prevention bytes, at a macroblock boundary
+defined with the cap. The push-time floor and the reserve must allow for the growth that
+emulation prevention causes in the reduced macroblocks, up to 3/2 of their raw bytes.
 
 High profile limits a macroblock to 3,200 bits (128 + RawMbBits for 8-bit 4:2:0). At very low
 QP on noise the levels can exceed this. A per-block bound on levels before dequantization, which
