@@ -51,6 +51,25 @@ def checker(width, height, frame, rng):
     return np.where(((x // cell) + (y // cell)) % 2 == 0, 235, 16)
 
 
+def macroblock_mix(width, height, frame, rng):
+    y, x = np.mgrid[0:height, 0:width]
+    texture = np.where(((x // 2) + (y // 2)) % 2 == 0, 158, 98)
+    address = (y // 16) * ((width + 15) // 16) + x // 16
+    return np.where(address % 2 == 1, texture, 128)
+
+
+def block_levels(width, height, frame, rng):
+    y, x = np.mgrid[0:height, 0:width]
+    return 128 + 8 * ((x // 8 + y // 8 + frame) % 3)
+
+
+def stripes(width, height, frame, rng):
+    y, x = np.mgrid[0:height, 0:width]
+    falling = 128 + 6 * (((x + y) // 2) % 2)
+    rising = 128 + 18 * (((x - y) // 2) % 2)
+    return np.where((x // 16) % 2 == 0, falling, rising)
+
+
 def flat(level):
     def pattern(width, height, frame, rng):
         return np.full((height, width), level)
@@ -83,13 +102,22 @@ NUMPY = {
     "flat128": (flat(128), flat(128), flat(128)),
     "flat255": (flat(255), flat(255), flat(255)),
     "quadrants": (quadrants, quadrants, diagonal),
+    "mbmix": (macroblock_mix, flat(128), checker),
+    "blocks": (block_levels, flat(128), flat(128)),
+    "stripes": (stripes, flat(128), flat(128)),
 }
 
 CONTENTS = tuple(NUMPY) + LAVFI
 
 
+# Patterns added later are seeded after the first eleven, so that existing content keeps its
+# pixels.
+FIRST_PATTERNS = sorted(tuple(NUMPY)[:11])
+SEED_ORDER = FIRST_PATTERNS + [name for name in NUMPY if name not in FIRST_PATTERNS]
+
+
 def numpy_frames(name, width, height, frames):
-    rng = np.random.default_rng([SEED, width, height, sorted(NUMPY).index(name)])
+    rng = np.random.default_rng([SEED, width, height, SEED_ORDER.index(name)])
     luma, cb, cr = NUMPY[name]
     chroma_w, chroma_h = width // 2, height // 2
     out = bytearray()

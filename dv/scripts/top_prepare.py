@@ -23,8 +23,10 @@ JOB_KEYS = {"name", "content", "frame", "size", "qp", "slice", "luma_stride", "c
             "luma_addr", "chroma_addr", "chroma_offset", "deblock", "expect", "require",
             "byte_cap", "rc", "qp_min", "qp_max", "target", "aq", "full_push"}
 BUS_KNOBS = (("ar_stall", "20"), ("r_stall", "10"), ("aw_stall", "20"), ("w_stall", "20"),
-             ("b_stall", "20"), ("b_latency", "40"), ("host_pause", "30"), ("host_rate", "16"))
-EVENT_MODES = {"abort": ("at", "read", "full"), "reset": ("at", "read", "write")}
+             ("b_stall", "20"))
+HOST_KNOBS = (("host_pause", "30"), ("host_rate", "16"), ("stall_run", "1"))
+EVENT_MODES = {"abort": ("at", "read", "full", "mb"), "reset": ("at", "read", "write", "mb")}
+JOB_ALTERNATING = 1
 
 
 class CaseError(Exception):
@@ -239,8 +241,57 @@ def type_changes(rows):
     return sum(1 for a, b in zip(rows, rows[1:]) if a[10] != b[10])
 
 
-def check_requirements(job, job_dir, stream, rows):
-    notes = [f"{sum(r[10] for r in rows)} intra 16x16", f"fourth run {fourth_run(rows)}"]
+def rank_wins(rows):
+    """Blocks won by the candidate at each rank, first to fourth."""
+    wins = [0] * 4
+    for row in rows:
+        if row[10]:
+            continue
+        for block in range(4):
+            modes = row[16 + 4 * block:16 + 4 * block + row[12 + block]]
+            wins[modes.index(row[33 + block])] += 1
+    return wins
+
+
+def terminate_groups(job_dir):
+    """Terminate bins coded right after four regular bins, by the slice's count of regular
+    and terminate bins modulo 4 at that point, and how many of them end a slice."""
+    residues = [0] * 4
+    slice_ends = run = count = 0
+    for line in open(os.path.join(job_dir, "bins_0.txt")):
+        item = line.split()
+        if item[0] == "S":
+            run = count = 0
+        elif item[0] == "R":
+            run += 1
+            count += 1
+        elif item[0] == "B":
+            run = 0
+        elif item[0] == "T":
+            if run >= 4:
+                residues[count % 4] += 1
+                slice_ends += item[1] == "1"
+            run = 0
+            count += 1
+    return residues, slice_ends
+
+
+def qp_changes(rows):
+    """Intra 8x8 macroblocks with cbp 0 quantized with another QP than the macroblock before
+    them in the slice, whether every intra 8x8 macroblock has cbp 0, and the slices whose QP
+    differs from the slice before."""
+    after_change = sum(1 for a, b in zip(rows, rows[1:])
+                       if not b[7] and not b[10] and b[46] == 0 and b[47] == 0 and a[9] != b[9])
+    all_zero = all(r[46] == 0 and r[47] == 0 for r in rows if not r[10])
+    firsts = [r[9] for r in rows if r[7]]
+    slice_changes = sum(1 for a, b in zip(firsts, firsts[1:]) if a != b)
+    return after_change, all_zero, slice_changes
+
+
+def check_requirements(job, job_dir, stream, rows, zero_words):
+    notes = [f"{sum(r[10] for r in rows)} intra 16x16", f"fourth run {fourth_run(rows)}",
+             "rank wins " + "/".join(map(str, rank_wins(rows))),
+             f"{type_changes(rows)} type changes"]
     for need in filter(None, job.get("require", "").split(",")):
         key, _, value = need.partition(":")
         value = int(value) if value else 1
@@ -255,6 +306,34 @@ def check_requirements(job, job_dir, stream, rows):
             if type_changes(rows) < value:
                 raise CaseError(f"job {job['name']}: {type_changes(rows)} type changes, "
                                 f"{value} wanted")
+        elif key == "ranks":
+            if min(rank_wins(rows)) < value:
+                raise CaseError(f"job {job['name']}: rank wins {rank_wins(rows)}, {value} of "
+                                "each wanted")
+        elif key == "zero_words":
+            if zero_words < value:
+                raise CaseError(f"job {job['name']}: {zero_words} cabac_zero_word, {value} "
+                                "wanted")
+        elif key == "terminate":
+            residues, slice_ends = terminate_groups(job_dir)
+            if sum(residues) < value or min(residues) == 0 or slice_ends == 0:
+                raise CaseError(f"job {job['name']}: terminate bins after four regular bins "
+                                f"by count modulo 4 {residues}, {slice_ends} ending a slice, "
+                                f"{value} wanted with every residue and a slice end")
+            notes.append("terminate after four regular bins " + "/".join(map(str, residues))
+                         + f", {slice_ends} ending a slice")
+        elif key == "i8_cbp0":
+            after_change, all_zero, _ = qp_changes(rows)
+            if not all_zero or after_change < value:
+                raise CaseError(f"job {job['name']}: every intra 8x8 macroblock at cbp 0 "
+                                f"{all_zero}, {after_change} after a qp change, {value} wanted")
+            notes.append(f"{after_change} intra 8x8 macroblocks at cbp 0 after a qp change")
+        elif key == "slice_qp":
+            _, _, slice_changes = qp_changes(rows)
+            if slice_changes < value:
+                raise CaseError(f"job {job['name']}: {slice_changes} slice qp changes, {value} "
+                                "wanted")
+            notes.append(f"{slice_changes} slice qp changes")
         elif key == "carry":
             events = carry_events(job_dir, stream, value)
             if not events:
@@ -315,7 +394,8 @@ def prepare_case(name, out, model):
             qp, qp_reg, offset, options = job_registers(job)
             cap = number(job.get("byte_cap", "0"))
             target = number(job.get("target", "0"))
-            bins = nbytes = 0
+            bins = nbytes = mb_bits = 0
+            flags = 0
             summary = "refused at push"
 
             if accept:
@@ -335,6 +415,10 @@ def prepare_case(name, out, model):
                            "--deblock-disable", job["deblock_disable"], "--level", str(level),
                            "--idr-pic-id", str(idr), "--in", base + ".nv12", "--out",
                            base + ".264", "--recon", base + ".yuv", "--trace", job_dir]
+                if job.get("rc", "0") == "1":
+                    command += ["--rc-enable", "1", "--target-bits", str(target), "--qp-min",
+                                job.get("qp_min", "0"), "--qp-max", job.get("qp_max", "51"),
+                                "--aq-strength", job.get("aq", "0")]
                 result = subprocess.run(command, capture_output=True, text=True,
                                         timeout=TIMEOUT)
                 if result.returncode != 0:
@@ -346,25 +430,37 @@ def prepare_case(name, out, model):
                 if len(stream) != nbytes:
                     raise CaseError(f"{name}: model reported {nbytes} bytes, wrote {len(stream)}")
                 rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
-                notes = check_requirements(job, job_dir, stream, rows)
+                mb_bits = sum(r[48] for r in rows)
+                notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]))
+                if type_changes(rows) == mbs - 1:
+                    flags |= JOB_ALTERNATING
                 summary = (f"{nbytes} bytes, {bins} bins, {line['zero_words']} zero words, "
                            f"psnr {line['psnr_y']}, " + ", ".join(notes))
+                if target:
+                    summary += (f", {mb_bits} macroblock bits against a target of {target}, "
+                                f"qp {min(r[9] for r in rows)} to {max(r[9] for r in rows)}")
                 idr ^= 1
 
             commands.append(
                 f"job {index} {int(accept)} {width} {height} {mbs} {qp} {luma_addr} {chroma_addr} "
                 f"{luma_stride} {chroma_stride} {height << 16 | width} {slice_mbs} {qp_reg} "
                 f"{target} {cap} {options} {bins} {nbytes} {int(job.get('full_push', '0'))} "
-                f"{job['name']}")
+                f"{flags} {mb_bits} {job['name']}")
             print(f"{name} job {index} {job['name']} {job.get('content', '-')} {width}x{height} "
                   f"qp {qp} slice {slice_mbs}: {summary}")
             jobs[job["name"]] = (index, luma_addr, chroma_addr, luma_stride, chroma_stride,
                                  width, height)
             index += 1
         elif keyword == "bus":
+            known = {"read_latency", "b_latency"} | {key for key, _ in BUS_KNOBS + HOST_KNOBS}
+            if set(fields) - known:
+                raise CaseError(f"{name}: unknown bus fields {sorted(set(fields) - known)}")
             low, _, high = fields.get("read_latency", "1:300").partition(":")
             values = [number(low), number(high or low)]
             values += [number(fields.get(key, default)) for key, default in BUS_KNOBS]
+            low, _, high = fields.get("b_latency", "0:40").partition(":")
+            values += [number(low), number(high or low)]
+            values += [number(fields.get(key, default)) for key, default in HOST_KNOBS]
             commands.append("bus " + " ".join(map(str, values)))
         elif keyword in ("drain", "wait_irq", "clear_errors"):
             commands.append(keyword)

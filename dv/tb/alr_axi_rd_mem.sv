@@ -40,6 +40,7 @@ module alr_axi_rd_mem
   int unsigned                     latency_max = 1;
   int unsigned                     ar_stall_pct = 0;
   int unsigned                     r_stall_pct = 0;
+  int unsigned                     stall_run = 1;
   bit                              error_enable = 1'b0;
   addr_t                           error_lo = '0;
   addr_t                           error_hi = '0;
@@ -66,6 +67,8 @@ module alr_axi_rd_mem
   logic                            ar_wait;
   addr_t                           ar_wait_addr;
   logic            [AXI_LEN_W-1:0] ar_wait_len;
+  int unsigned                     ar_stall_left;
+  int unsigned                     r_stall_left;
 
   function automatic logic [7:0] poison(addr_t addr);
     return 8'hc3 ^ addr[7:0] ^ {addr[11:8], addr[15:12]};
@@ -175,6 +178,21 @@ module alr_axi_rd_mem
     return $urandom_range(99) < pct;
   endfunction
 
+  // a stall that starts lasts 1 to stall_run cycles
+  function automatic bit stall(int unsigned pct, ref int unsigned left);
+    if (left != 0) begin
+      left--;
+      return 1'b1;
+    end
+    if (!chance(pct)) begin
+      return 1'b0;
+    end
+    if (stall_run > 1) begin
+      left = $urandom_range(stall_run - 1);
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void protocol_error(string text);
     protocol_errors++;
     $error("axi read: %s", text);
@@ -220,6 +238,8 @@ module alr_axi_rd_mem
       stray_beats      = 0;
       max_outstanding  = 0;
       stall_cycles     = 0;
+      ar_stall_left    = 0;
+      r_stall_left     = 0;
       o_arready <= 1'b0;
       o_rvalid  <= 1'b0;
       o_rlast   <= 1'b0;
@@ -252,7 +272,7 @@ module alr_axi_rd_mem
           max_outstanding = outstanding();
         end
       end
-      o_arready <= (queue.size() < QUEUE_DEPTH) && !chance(ar_stall_pct);
+      o_arready <= (queue.size() < QUEUE_DEPTH) && !stall(ar_stall_pct, ar_stall_left);
 
       // data beat taken
       take = o_rvalid && i_rready;
@@ -273,7 +293,9 @@ module alr_axi_rd_mem
       // next beat, held until taken
       if (o_rvalid && !take) begin
         o_rvalid <= 1'b1;
-      end else if ((queue.size() != 0) && (queue[0].due <= cycle) && !chance(r_stall_pct)) begin
+      end else if ((queue.size() != 0) && (queue[0].due <= cycle) && !stall(
+              r_stall_pct, r_stall_left
+          )) begin
         head      = queue[0];
         beat_addr = head.addr + addr_t'(beat * WORD_BYTES);
         o_rvalid <= 1'b1;

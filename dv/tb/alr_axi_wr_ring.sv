@@ -47,6 +47,8 @@ module alr_axi_wr_ring
   int unsigned                  w_stall = 20;
   int unsigned                  b_stall = 20;
   int unsigned                  b_latency = 8;
+  int unsigned                  b_latency_min = 0;
+  int unsigned                  stall_run = 1;
   int unsigned                  host_pause = 30;
   int unsigned                  host_rate = 16;
   int unsigned                  error_after = 0;
@@ -90,6 +92,9 @@ module alr_axi_wr_ring
   logic        [ WR_DATA_W-1:0] w_data_r;
   logic        [BEAT_BYTES-1:0] w_strb_r;
   logic                         w_last_r;
+  int unsigned                  aw_stall_left = 0;
+  int unsigned                  w_stall_left = 0;
+  int unsigned                  b_stall_left = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -99,6 +104,21 @@ module alr_axi_wr_ring
   function automatic int unsigned ring_distance(longint from, longint to);
     longint size = longint'(i_ring_size);
     return 32'(((to - from) % size + size) % size);
+  endfunction
+
+  // a stall that starts lasts 1 to stall_run cycles
+  function automatic bit stall(int unsigned pct, ref int unsigned left);
+    if (left != 0) begin
+      left--;
+      return 1'b1;
+    end
+    if ($urandom_range(99) >= pct) begin
+      return 1'b0;
+    end
+    if (stall_run > 1) begin
+      left = $urandom_range(stall_run - 1);
+    end
+    return 1'b1;
   endfunction
 
   // hold the host reader for a number of cycles, so the ring fills
@@ -170,9 +190,9 @@ module alr_axi_wr_ring
         bursts++;
       end
       awready_r <= (address_queue.size() + data_queue.size() + response_queue.size() < MAX_PENDING)
-          && ($urandom_range(
-          99
-      ) >= aw_stall);
+          && !stall(
+          aw_stall, aw_stall_left
+      );
       if (address_queue.size() + response_queue.size() > most_pending) begin
         most_pending = address_queue.size() + response_queue.size();
       end
@@ -251,7 +271,7 @@ module alr_axi_wr_ring
           burst.sent++;
           if (i_wlast != (burst.sent == burst.beats)) fail("wlast misplaced");
           if (burst.sent == burst.beats) begin
-            burst.ready_at = cycle + longint'($urandom_range(b_latency));
+            burst.ready_at = cycle + longint'($urandom_range(b_latency, b_latency_min));
             void'(address_queue.pop_front());
             response_queue.push_back(burst);
           end else begin
@@ -259,7 +279,7 @@ module alr_axi_wr_ring
           end
         end
       end
-      wready_r <= (address_queue.size() != 0) && ($urandom_range(99) >= w_stall);
+      wready_r <= (address_queue.size() != 0) && !stall(w_stall, w_stall_left);
     end
   end
 
@@ -274,10 +294,9 @@ module alr_axi_wr_ring
       end
       if (bvalid_r && !i_bready) begin
         bvalid_r <= 1'b1;
-      end else if (response_queue.size() != 0 && response_queue[0].ready_at <= cycle
-                   && $urandom_range(
-              99
-          ) >= b_stall) begin
+      end else if (response_queue.size() != 0 && response_queue[0].ready_at <= cycle && !stall(
+              b_stall, b_stall_left
+          )) begin
         bvalid_r <= 1'b1;
         bresp_r  <= response_queue[0].resp;
       end else begin

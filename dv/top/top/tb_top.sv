@@ -46,6 +46,7 @@ module tb_top;
   localparam real LOOP_MAX_TARGET = 96.0;
   localparam real BINS_PER_CYCLE_TARGET = 3.0;
   localparam real DUTY_TARGET = 0.70;
+  localparam real ENABLED_PER_MB_TARGET = 44.0;
   localparam int unsigned DUTY_QP = 37;
   localparam int unsigned BINS_QP = 22;
   localparam int unsigned PIPELINE_RATE = 64;
@@ -307,6 +308,8 @@ module tb_top;
       .i_byp_valid     (u_dut.byp_valid),
       .i_byp_ready     (u_dut.byp_ready),
       .i_byp_count     (u_dut.byp_count),
+      .i_out_valid     (u_dut.out_valid),
+      .i_out_ready     (u_dut.out_ready),
       .i_report_valid  (u_dut.report_valid),
       .i_report        (u_dut.report),
       .i_gate_enable   (gate_enable),
@@ -358,6 +361,7 @@ module tb_top;
   longint unsigned        reset_armed_at;
   bit                     reset_armed;
   bit                     reset_hit;
+  longint unsigned        loop_base;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -558,6 +562,9 @@ module tb_top;
     result.bins_per_cycle = stat.coder_cycles ? real'(stat.bin_count) / stat.coder_cycles : 0.0;
     result.coded_bins     = real'(stat.bin_count);
     result.coder_cycles   = real'(stat.coder_cycles);
+    result.output_stall   = real'(stat.output_stall);
+    result.input_starve   = real'(stat.input_starve);
+    result.alternating    = job.alternating;
     result.entropy_bound  = stat.coder_cycles >= 0.9 * result.window;
     interval              = real'(PIPELINE_RATE * job.mbs);
     result.interval       = result.window > interval ? result.window : interval;
@@ -585,6 +592,11 @@ module tb_top;
           break;
         end
         check_frame(report.job, frame_start, report.bytes);
+        if (jobs[report.job].target_bits != 0) begin
+          $display("%s: %s is %0d bits with %0d macroblock bits, target %0d", case_name,
+                   jobs[report.job].name, 8 * report.bytes, jobs[report.job].mb_bits,
+                   jobs[report.job].target_bits);
+        end
         if (report.stat.valid && report.stat.bin_count != jobs[report.job].bin_count) begin
           fail($sformatf(
                "%s: %0d bins on the coder channels, model %0d",
@@ -936,11 +948,14 @@ module tb_top;
       case (reset_mode)
         0: fire = cycle - reset_armed_at >= reset_arg;
         1: fire = u_source.outstanding() >= reset_arg;
-        default: fire = write_outstanding >= reset_arg;
+        2: fire = write_outstanding >= reset_arg;
+        default: fire = decision_busy(reset_arg);
       endcase
       if (fire) begin
-        $display("%s: reset at cycle %0d with %0d read and %0d write bursts outstanding",
-                 case_name, cycle, u_source.outstanding(), write_outstanding);
+        $display(
+            "%s: reset at cycle %0d with %0d read and %0d write bursts outstanding, %0d macroblocks out of the loop, fd busy %0d",
+            case_name, cycle, u_source.outstanding(), write_outstanding,
+            u_meter.info_count - loop_base, u_dut.unit_busy[UNIT_FD]);
         reset_request = 1'b1;
         reset_hit     = 1'b1;
         reset_armed   = 1'b0;
@@ -1010,10 +1025,16 @@ module tb_top;
     stream.delete();
   endtask
 
+  // the loop has let arg macroblocks out since the event was armed and fine decision is busy
+  function automatic bit decision_busy(longint unsigned arg);
+    return u_meter.info_count >= loop_base + arg && u_dut.unit_busy[UNIT_FD];
+  endfunction
+
   task automatic do_reset(int unsigned mode, longint unsigned arg);
     reset_mode     = mode;
     reset_arg      = arg;
     reset_armed_at = cycle;
+    loop_base      = u_meter.info_count;
     reset_armed    = 1'b1;
     while (!reset_hit) begin
       if (pending.size() != 0 || queued.size() != 0 || to_verify.size() != 0) begin
@@ -1021,15 +1042,22 @@ module tb_top;
       end else begin
         wait_cycles(1);
       end
+      if (!reset_hit && cycle - reset_armed_at > STALL_LIMIT) begin
+        fail($sformatf("reset condition %0d,%0d never met", mode, arg));
+        reset_armed = 1'b0;
+        return;
+      end
     end
     after_reset();
+    quiet_check("the reset");
   endtask
 
   // the jobs listed before the abort are pushed before its condition is tested
   task automatic do_abort(int unsigned mode, longint unsigned arg);
     longint unsigned since;
     bit              pushed;
-    since = cycle;
+    since     = cycle;
+    loop_base = u_meter.info_count;
     if (mode == 2) begin
       u_ring.hold(32'hffff_ffff);
     end
@@ -1045,6 +1073,18 @@ module tb_top;
       end
       if (pushed && mode == 1 && u_source.outstanding() >= arg) begin
         break;
+      end
+
+      // the ring is large enough that the host can stay off the bus until the abort
+      if (pushed && mode == 3) begin
+        while (!decision_busy(
+            arg
+        ) && cycle - since <= STALL_LIMIT && !reset_hit) begin
+          @(posedge clk);
+        end
+        if (decision_busy(arg)) begin
+          break;
+        end
       end
       if (pushed && mode == 2 && cycle - last_beat_cycle >= arg &&
           (longint'(host_wrptr) + ring_size - rdptr) % ring_size > ring_size / 2) begin
@@ -1064,13 +1104,19 @@ module tb_top;
       abort_by_host = 1'b1;
     end
     aborting = 1'b1;
-    $display("%s: abort at cycle %0d with %0d read and %0d write bursts outstanding", case_name,
-             cycle, u_source.outstanding(), write_outstanding);
+    $display(
+        "%s: abort at cycle %0d with %0d read and %0d write bursts outstanding, %0d macroblocks out of the loop, fd busy %0d",
+        case_name, cycle, u_source.outstanding(), write_outstanding,
+        u_meter.info_count - loop_base, u_dut.unit_busy[UNIT_FD]);
     reg_write(REG_CTRL, 32'h1);
     while (aborting && !reset_hit) begin
       service();
     end
     u_ring.hold(0);
+    drain();
+    if (!reset_hit) begin
+      quiet_check("the abort");
+    end
   endtask
 
   // command list written by the prepare step
@@ -1080,9 +1126,10 @@ module tb_top;
     string     keyword;
     int        accept;
     int        full_push;
+    int        flags;
     count = $sscanf(
         line,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
         keyword,
         job.index,
         accept,
@@ -1103,13 +1150,16 @@ module tb_top;
         job.bin_count,
         job.bytes,
         full_push,
+        flags,
+        job.mb_bits,
         job.name
     );
-    if (count != 21) begin
+    if (count != 23) begin
       $fatal(1, "bad job line: %s", line);
     end
-    job.accept    = accept != 0;
-    job.full_push = full_push != 0;
+    job.accept      = accept != 0;
+    job.full_push   = full_push != 0;
+    job.alternating = flags[0];
     if (job.index != jobs.size()) begin
       $fatal(1, "job %0d out of order", job.index);
     end
@@ -1125,7 +1175,7 @@ module tb_top;
     string           keyword;
     longint unsigned first;
     longint unsigned second;
-    int unsigned     values  [10];
+    int unsigned     values  [12];
     void'($sscanf(line, "%s", keyword));
     case (keyword)
       "ring": begin
@@ -1140,7 +1190,7 @@ module tb_top;
       "bus": begin
         void'($sscanf(
             line,
-            "%s %d %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %d",
             keyword,
             values[0],
             values[1],
@@ -1151,7 +1201,9 @@ module tb_top;
             values[6],
             values[7],
             values[8],
-            values[9]
+            values[9],
+            values[10],
+            values[11]
         ));
         u_source.latency_min  = values[0];
         u_source.latency_max  = values[1];
@@ -1160,9 +1212,12 @@ module tb_top;
         u_ring.aw_stall       = values[4];
         u_ring.w_stall        = values[5];
         u_ring.b_stall        = values[6];
-        u_ring.b_latency      = values[7];
-        u_ring.host_pause     = values[8];
-        u_ring.host_rate      = values[9];
+        u_ring.b_latency_min  = values[7];
+        u_ring.b_latency      = values[8];
+        u_ring.host_pause     = values[9];
+        u_ring.host_rate      = values[10];
+        u_source.stall_run    = values[11];
+        u_ring.stall_run      = values[11];
       end
       "job":   load_job(line);
       "drain": drain();
@@ -1207,6 +1262,7 @@ module tb_top;
       end
       "clear_errors": begin
         drain();
+        quiet_check("the bus error");
         u_source.clear_error_range();
         u_ring.inject_error(0, 0);
         read_error_armed  = 1'b0;
@@ -1216,11 +1272,12 @@ module tb_top;
     endcase
     if (reset_hit) begin
       after_reset();
+      quiet_check("the reset");
     end
   endtask
 
   // power check once everything has drained
-  task automatic quiet_check();
+  task automatic quiet_check(string after);
     logic            [31:0] status;
     longint unsigned        since;
     since = cycle;
@@ -1237,7 +1294,7 @@ module tb_top;
     end
     apb.release_bus();
     u_meter.quiet(QUIET_CYCLES);
-    $display("%s: %0d quiet cycles after the queue drained", case_name, QUIET_CYCLES);
+    $display("%s: %0d quiet cycles after %s", case_name, QUIET_CYCLES, after);
   endtask
 
   task automatic run_case(string name);
@@ -1271,7 +1328,7 @@ module tb_top;
     end
     $fclose(fd);
     drain();
-    quiet_check();
+    quiet_check("the queue drained");
     print_results(name, case_results);
     foreach (case_results[i]) begin
       results.push_back(case_results[i]);
@@ -1286,9 +1343,12 @@ module tb_top;
     u_ring.aw_stall       = 20;
     u_ring.w_stall        = 20;
     u_ring.b_stall        = 20;
+    u_ring.b_latency_min  = 0;
     u_ring.b_latency      = 40;
     u_ring.host_pause     = 30;
     u_ring.host_rate      = 16;
+    u_source.stall_run    = 1;
+    u_ring.stall_run      = 1;
   endfunction
 
   // measurements
@@ -1299,18 +1359,20 @@ module tb_top;
   function automatic void print_results(string title, result_t rows[$]);
     $display("");
     $display("%s: throughput", title);
-    $display("%-20s %3s %5s %6s %8s %8s %8s %8s %8s %8s  %s", "frame", "qp", "mbs", "width",
-             "loop avg", "loop max", "slotwait", "e2e/mb", "bins/mb", "bins/cyc", "bound");
+    $display("%-20s %3s %5s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s  %s", "frame", "qp", "mbs",
+             "width", "loop avg", "loop max", "slotwait", "e2e/mb", "bins/mb", "bins/cyc",
+             "nalstall", "sestarve", "fd en/mb", "rec en/mb", "bound");
     foreach (rows[i]) begin
       string bound;
       bound = rows[i].entropy_bound ? "entropy" : "pixel";
       if (rows[i].width < READ_BOUND_WIDTH) begin
         bound = {bound, ", read port (narrow)"};
       end
-      $display("%-20s %3d %5d %6d %8.1f %8.0f %8.0f %8.1f %8.1f %8.2f  %s", rows[i].label,
-               rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average, rows[i].loop_max,
-               rows[i].slot_wait, rows[i].end_to_end, rows[i].bins_per_mb, rows[i].bins_per_cycle,
-               bound);
+      $display("%-20s %3d %5d %6d %8.1f %8.0f %8.0f %8.1f %8.1f %8.2f %8.0f %8.0f %8.1f %8.1f  %s",
+               rows[i].label, rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average,
+               rows[i].loop_max, rows[i].slot_wait, rows[i].end_to_end, rows[i].bins_per_mb,
+               rows[i].bins_per_cycle, rows[i].output_stall, rows[i].input_starve,
+               rows[i].enabled[1] / rows[i].mbs, rows[i].enabled[2] / rows[i].mbs, bound);
     end
     print_duty(title, rows);
   endfunction
@@ -1365,15 +1427,21 @@ module tb_top;
     real   loop_max;
     real   coded_bins;
     real   coder_cycles;
-    real   enabled      [DUTY_UNITS];
+    real   enabled         [DUTY_UNITS];
     real   frame_cycles;
+    real   duty_mbs;
+    real   mixed_cycles;
+    real   mixed_intervals;
     string text;
-    loop_cycles  = 0.0;
-    intervals    = 0.0;
-    loop_max     = 0.0;
-    coded_bins   = 0.0;
-    coder_cycles = 0.0;
-    frame_cycles = 0.0;
+    loop_cycles     = 0.0;
+    intervals       = 0.0;
+    loop_max        = 0.0;
+    coded_bins      = 0.0;
+    coder_cycles    = 0.0;
+    frame_cycles    = 0.0;
+    duty_mbs        = 0.0;
+    mixed_cycles    = 0.0;
+    mixed_intervals = 0.0;
     foreach (enabled[d]) enabled[d] = 0.0;
     foreach (rows[i]) begin
       if (rows[i].width >= READ_BOUND_WIDTH) begin
@@ -1381,12 +1449,17 @@ module tb_top;
         intervals += rows[i].intervals;
         loop_max = rows[i].loop_max > loop_max ? rows[i].loop_max : loop_max;
       end
+      if (rows[i].width >= READ_BOUND_WIDTH && rows[i].alternating) begin
+        mixed_cycles += rows[i].loop_cycles;
+        mixed_intervals += rows[i].intervals;
+      end
       if (rows[i].qp == BINS_QP) begin
         coded_bins += rows[i].coded_bins;
         coder_cycles += rows[i].coder_cycles;
       end
       if (rows[i].qp == DUTY_QP) begin
         frame_cycles += rows[i].interval;
+        duty_mbs += real'(rows[i].mbs);
         foreach (enabled[d]) enabled[d] += rows[i].enabled[d];
       end
     end
@@ -1403,6 +1476,18 @@ module tb_top;
       target(text, loop_cycles / intervals <= LOOP_AVERAGE_TARGET);
       text = $sformatf("loop maximum %0.0f cycles, at most %0.0f", loop_max, LOOP_MAX_TARGET);
       target(text, loop_max <= LOOP_MAX_TARGET);
+    end
+    if (mixed_intervals == 0.0) begin
+      $display("target alternating loop time: not measured, no alternating frame of %0d pixels",
+               READ_BOUND_WIDTH);
+      targets_missed += int'(enforce_targets);
+    end else begin
+      text = $sformatf(
+          "loop average of frames alternating intra 16x16 and intra 8x8 %0.1f cycles, at most %0.0f",
+          mixed_cycles / mixed_intervals,
+          LOOP_AVERAGE_TARGET
+      );
+      target(text, mixed_cycles / mixed_intervals <= LOOP_AVERAGE_TARGET);
     end
     if (coder_cycles == 0.0) begin
       $display("target bins per cycle: not measured, no frame at qp %0d", BINS_QP);
@@ -1429,6 +1514,18 @@ module tb_top;
             100.0 * DUTY_TARGET
         );
         target(text, enabled[d] <= DUTY_TARGET * frame_cycles);
+      end
+
+      // fd and rec are budgeted in enabled cycles per macroblock
+      for (int d = 1; d <= 2; d++) begin
+        text = $sformatf(
+            "enabled cycles per macroblock of %s at qp %0d %0.1f, at most %0.0f",
+            DUTY_NAME[d],
+            DUTY_QP,
+            enabled[d] / duty_mbs,
+            ENABLED_PER_MB_TARGET
+        );
+        target(text, enabled[d] <= ENABLED_PER_MB_TARGET * duty_mbs);
       end
     end
     if (targets_missed != 0 && enforce_targets) begin

@@ -23,6 +23,8 @@ module tb_top_meter
     input logic                               i_byp_valid,
     input logic                               i_byp_ready,
     input logic          [BYP_LANE_CNT_W-1:0] i_byp_count,
+    input logic                               i_out_valid,
+    input logic                               i_out_ready,
     input logic                               i_report_valid,
     input frame_report_t                      i_report,
     input logic          [    UNIT_COUNT-1:0] i_gate_enable,
@@ -171,6 +173,11 @@ module tb_top_meter
         end
         if (i_reg_valid || i_byp_valid || i_unit_busy[UNIT_CABAC]) begin
           open_frame[coder_job].coder_cycles++;
+          if (i_out_valid && !i_out_ready) begin
+            open_frame[coder_job].output_stall++;
+          end else if (!i_reg_valid && !i_byp_valid) begin
+            open_frame[coder_job].input_starve++;
+          end
         end
 
         // frame done, its window starts at the later of its start and the previous report

@@ -14,6 +14,8 @@ package tb_top_pkg;
     longint unsigned slot_wait;
     longint unsigned bin_count;
     longint unsigned coder_cycles;
+    longint unsigned output_stall;
+    longint unsigned input_starve;
     longint unsigned enabled[DUTY_UNITS];
   } frame_stat_t;
 
@@ -37,6 +39,8 @@ package tb_top_pkg;
     longint unsigned bin_count;
     longint unsigned bytes;
     bit              full_push;
+    bit              alternating;
+    longint unsigned mb_bits;
     string           name;
   } host_job_t;
 
@@ -68,7 +72,10 @@ package tb_top_pkg;
     real         bins_per_cycle;
     real         coded_bins;
     real         coder_cycles;
+    real         output_stall;
+    real         input_starve;
     bit          entropy_bound;
+    bit          alternating;
     real         interval;
     real         window;
     real         enabled[DUTY_UNITS];
