@@ -19,10 +19,12 @@ Component                Source                       Role
 Design                   ``rtl/top/alr_top.sv``       With MAX_WIDTH and READ_OUTSTANDING of the variant
 APB task layer           ``dv/tb/alr_apb_driver.sv``  Register transfers with 0 to 2 idle cycles between them
 AXI read memory          ``dv/tb/alr_axi_rd_mem.sv``  Source frames at the job's addresses and strides,
-                                                      read latency of 1 to 300 cycles, random AR and R stalls,
-                                                      SLVERR on an address range, an error on any read of
-                                                      a word that holds no pixel
-Ring memory              ``dv/tb/alr_axi_wr_ring.sv`` AXI write subordinate with random AW, W and B stalls,
+                                                      a read latency range (1 to 300 cycles by default),
+                                                      random AR and R stalls of 1 cycle or of up to a set
+                                                      length, SLVERR on an address range, an error on any
+                                                      read of a word that holds no pixel
+Ring memory              ``dv/tb/alr_axi_wr_ring.sv`` AXI write subordinate with random AW, W and B stalls
+                                                      of the same kind, a write response latency range,
                                                       SLVERR on a chosen burst, burst, strobe and free-space
                                                       checks, and the host's ring reader
 Meter                    ``tb_top_meter.sv``          Loop, channel and clock-gate probes, power check
@@ -108,12 +110,17 @@ Statement                         Effect
                                   sent for N cycles with more than half of the ring unread
 ``reset at=N``                    Reset after N cycles
 ``reset read=N``, ``write=N``     Reset once N read or write bursts are outstanding
+``abort mb=N``, ``reset mb=N``    Abort or reset in the first cycle in which N macroblocks
+                                  have left the loop since the statement and alr_fd is busy
 ``read_error job=NAME row=R``     SLVERR on reads of luma macroblock row R of a job
 ``write_error``                   SLVERR on the next write burst
 ``clear_errors``                  Drain, then inject no more errors
 ``ring base=B size=S``            Drain, then program the ring (default 0x40000000, 64 KB)
 ``level value=L``                 Write LEVEL_IDC
-``bus FIELDS``                    Read latency range and stall percentages
+``bus FIELDS``                    Read and write response latency ranges
+                                  (``read_latency=A:B``, ``b_latency=A:B``), stall percentages
+                                  of each channel, the longest stall (``stall_run``) and the
+                                  host reader's pause percentage and rate
 ================================= ==============================================================
 
 An abort waits until the jobs listed before it have been pushed, or four are allocated, before
@@ -141,7 +148,8 @@ Job field           Default        Meaning
 ``rc``, ``qp_min``, 0, 0, 51, 0    QP.RC_ENABLE, QP.QP_MIN, QP.QP_MAX and TARGET_BITS
 ``qp_max``,
 ``target``
-``aq``              0              OPTIONS.AQ_STRENGTH
+``aq``              0              OPTIONS.AQ_STRENGTH. With ``rc=1`` the four rate-control
+                                   fields are also passed to the model
 ``require``                        Properties that the model's trace must show (see below)
 =================== ============== ==============================================================
 
@@ -158,8 +166,16 @@ Requirement       The model's trace must show
 ``last_i8``       The last macroblock of the frame is Intra 8x8
 ``fourth:N``      N consecutive 8x8 blocks in coding order won by their fourth candidate
 ``alternate:N``   N changes between Intra 16x16 and Intra 8x8 from one macroblock to the next
+``ranks:N``       At least N 8x8 blocks won by the candidate of each rank, first to fourth
 ``carry:N``       A carry through at least N outstanding bits whose bytes lie within one byte of
                   an emulation prevention byte
+``terminate:N``   At least N terminate bins that directly follow four regular bins, with every
+                  value of the slice's regular and terminate bin count modulo 4 and at least one
+                  of them ending a slice
+``zero_words:N``  At least N ``cabac_zero_word`` in the stream
+``i8_cbp0:N``     Every Intra 8x8 macroblock has a coded block pattern of 0, and at least N of
+                  them are quantized with another QP than the macroblock before them in the slice
+``slice_qp:N``    At least N slices whose QP differs from the slice before
 ================= =================================================================================
 
 The carry requirement is found by encoding the bin trace again in the script, checking the
@@ -174,8 +190,13 @@ Variant          MAX_WIDTH READ_OUTSTANDING Cases
 ================ ========= ================ ===================================================
 ``top.basic``    7680      8                single, queue, content, wide
 ``top.narrow``   1920      2                crop, slices, narrow, hd, width_limit
-``top.errors``   7680      4                ring_full, reset, bus_errors
-``top.perf``     7680      8                throughput, with the targets enforced
+``top.errors``   7680      4                ring_full, reset, bus_errors, decision
+``top.loop``     7680      8                ranks, mixed
+``top.entropy``  7680      8                entropy
+``top.slow``     7680      8                slow
+``top.rate``     7680      8                rate
+``top.perf``     7680      8                throughput
+``top.targets``  7680      8                throughput, with the targets enforced
 ================ ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -183,7 +204,8 @@ Case            Contents
 =============== ======================================================================================
 single          A 64x64 frame ending in an Intra 8x8 macroblock pushed alone, with ``o_irq`` awaited
                 and no polling, then a frame with five consecutive blocks won by the fourth
-                candidate, also alone
+                candidate, a 16x16 frame of one Intra 8x8 macroblock and a 48x16 frame ending in one,
+                each also alone
 queue           Seven refused pushes (odd width, stride below width, unaligned address, zero slice
                 size, QP 52, chroma offset 13, nonzero byte cap), then seven jobs back to back with
                 different sizes, strides above the width, lines crossing 4 KB, chroma offsets of
@@ -196,7 +218,8 @@ crop            64x1080 (1080-line cropping, 68 macroblock rows), 50x38, and 192
                 1920
 slices          One macroblock per slice, and slices of 3, 5 and 7 macroblocks, which end slices
                 between the two macroblocks of an interlaced pair
-narrow          Frames 16 and 32 pixels wide with slices of 2 to 4 macroblocks, and a 16x16 frame
+narrow          Frames 16, 32 and 48 pixels wide with slices of 2 to 5 macroblocks, one of them
+                alternating Intra 16x16 and Intra 8x8, and a 16x16 frame
 hd              One 1920x1080 frame of ``testsrc2`` at QP 51
 width_limit     A push of width 1936 refused by a MAX_WIDTH 1920 build, then a 1920x16 frame
 ring_full       A 4 KB ring held full for 5,000 cycles, abort, a job that must encode correctly
@@ -205,14 +228,36 @@ reset           Reset in mid-traffic after 3,000 cycles, then a reset with write
                 each followed by jobs that must encode correctly
 bus_errors      A read error on one macroblock row, a write error, and an abort with read bursts in
                 flight, each followed by a clean job
-throughput      Eight frames with the queue kept full and the ring never full, a read latency of
-                280 to 300 cycles and no stalls, QP 12 to 51, including a frame alternating Intra
-                16x16 and Intra 8x8 macroblocks
+throughput      Nine frames with the queue kept full and the ring never full, a read latency of
+                280 to 300 cycles and no stalls, QP 12 to 51, including ``alternating_22``
+                (256x32), in which every macroblock has the other type than the one before it
+decision        An abort after 1, 7 and 14 macroblocks of a 16-macroblock frame have left the loop,
+                and a reset after 2, 9 and 15, each while alr_fd is busy and each followed by a
+                frame that must encode correctly
+ranks           Four frames in which every candidate rank, first to fourth, wins blocks
+mixed           Frames 112, 48 and 80 pixels wide of ``mbmix`` content, in which every macroblock
+                has the other type than the one before it, the last one with slices of 3
+entropy         Slices of one macroblock on textured, noise, mixed and flat content, slices of 5 and
+                7 macroblocks whose terminate bins follow four regular bins at every alignment,
+                and two frames padded with ``cabac_zero_word`` (337 and 56 words)
+slow            One 1920x1080 frame of ``testsrc2`` at QP 51 with a read and write response
+                latency of 1,000 to 2,000 cycles and stalls of up to 64 cycles on every channel
+rate            Target-bits mode on ramps, noise, edges and ``mandelbrot``, each at three
+                targets, a frame whose Intra 8x8 macroblocks all have a coded block pattern of 0
+                after QP changes from adaptive quantization, and slices of one macroblock whose
+                QP changes from slice to slice
 =============== ======================================================================================
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
 one 1920x1080 frame at QP 51, which takes about 1.3 million cycles. The full width of each
-build is covered by a frame one macroblock row high.
+build is covered by a frame one macroblock row high. The slow case runs the same frame with
+latencies several times longer than the block is sized for, because nothing in the design may
+depend on the clock rate.
+
+The rate case prints each frame's size in bits, its macroblock bits in the model and its
+target. A terminate bin after four regular bins is the case in which the four-bin coder can
+have a whole group in flight when the slice ends. Which group boundaries the coder forms
+depends on the bins, so the case covers every alignment of the count.
 
 Measurements
 ------------
@@ -238,6 +283,8 @@ Bins per cycle      Regular, terminate and bypass bins of the frame on the chann
                     cycles in which ``reg_valid`` or ``byp_valid`` was high or alr_cabac was busy
                     while it coded that frame. Counting the busy cycles can only lower the figure,
                     so a met target is not overstated.
+NAL stall           Those coder cycles in which ``out_valid`` was high and ``out_ready`` low
+SE starve           The other coder cycles in which neither ``reg_valid`` nor ``byp_valid`` was high
 Bound               ``entropy`` when the coder had bins offered in at least 90% of the frame window,
                     otherwise ``pixel``. Frames narrower than 256 pixels are also named as bound by
                     the read port, because their line bursts are shorter than 16 beats.
@@ -245,12 +292,14 @@ Enable duty         Cycles in which the clock-gate enable (``unit_busy``, ``clk_
                     ``flush``) of alr_cd, alr_fd, alr_rec or alr_cabac was high in the frame window,
                     divided by the frame interval, which is the larger of the window and 64 cycles
                     per macroblock. The duty over the window alone is printed beside it.
+Enabled per         Enabled cycles of alr_fd and of alr_rec in the frame window, divided by the
+macroblock          frame's macroblocks
 =================== ================================================================================
 
 Targets
 ~~~~~~~
 
-Every variant prints a verdict for each target over all its frames, and the ``top.perf``
+Every variant prints a verdict for each target over all its frames, and the ``top.targets``
 variant (``+targets``) fails when one is missed.
 
 Each target is taken over all the frames it applies to: the loop time averaged over their
@@ -262,9 +311,15 @@ Target                                        Frames                  Limit
 ============================================= ======================= ===========================
 Average loop time                             256 pixels wide or more 64 cycles
 Maximum loop time                             256 pixels wide or more 96 cycles
+Average loop time of alternating frames       256 pixels wide or      64 cycles
+                                              more, every macroblock
+                                              of the other type than
+                                              the one before it
 CABAC bins per cycle                          QP 22                   at least 3
 Enable duty of alr_cd, alr_fd, alr_rec and    QP 37                   at most 70%
 alr_cabac
+Enabled cycles per macroblock of alr_fd and   QP 37                   at most 44 each
+of alr_rec
 ============================================= ======================= ===========================
 
 The loop time of the first macroblock of a frame includes the wait for the frame's first row.
@@ -276,7 +331,9 @@ Power
 ~~~~~
 
 At the end of every case, once every job has been reported, the host waits for STATUS.BUSY to
-clear and then stays off the register port for 10,000 cycles. Throughout that window the meter
+clear and then stays off the register port for 10,000 cycles. It does the same after every
+abort, once the aborted jobs are reported, after every bus error, once the jobs it ended are
+reported, and after every reset in mid-traffic, once the first accesses after it are done. Throughout that window the meter
 asserts that ``unit_busy`` and every clock-gate enable are 0, that no gated clock has an edge,
 and that the outputs of every unit outside alr_regs (the handshakes between units, the ring
 write pointer, the idle and busy flags and the AXI outputs) hold their values. With the gated
@@ -306,20 +363,40 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.basic`` (content), ``model_ffmpeg``
      - Stream and decoding checks
    * - Padding with ``cabac_zero_word``
-     - ``top.basic`` (queue, content), ``top.errors`` (ring_full)
-     - Frames whose model output holds zero words (noise at QP 12 and 22)
-   * - Average loop time at most 64 and maximum at most 96 cycles per macroblock
-     - ``top.perf``
+     - ``top.entropy`` (entropy), ``top.basic`` (queue, content), ``top.errors`` (ring_full)
+     - Requirement ``zero_words`` and the stream check
+   * - Average loop time at most 64 and maximum at most 96 cycles per macroblock, and at most 64
+       on a frame alternating Intra 16x16 and Intra 8x8
+     - ``top.targets``, ``top.perf`` (table)
      - Loop time table and targets
    * - CABAC at least 3 bins per cycle at QP 22
-     - ``top.perf``
-     - Bins per cycle of the QP 22 frames
-   * - No register outside alr_regs changes for 10,000 cycles after the queue drains
-     - every top-level case
+     - ``top.targets``, ``top.perf`` (table)
+     - Bins per cycle of the QP 22 frames, with NAL stall and SE starve beside it
+   * - No register outside alr_regs changes for 10,000 cycles after the queue drains, after an
+       abort, after a bus error and after a reset in mid-traffic
+     - every top-level case, ``top.errors`` for the abort, bus-error and reset windows
      - Power check
-   * - Enable duty of CD, FD, transform and CABAC per QP, at most 70% at QP 37
-     - ``top.perf`` (target), all variants (table)
-     - Duty table
+   * - Enable duty of CD, FD, transform and CABAC per QP, at most 70% at QP 37, and at most 44
+       enabled cycles per macroblock of alr_fd and alr_rec at QP 37
+     - ``top.targets``, all variants (table)
+     - Duty table and enabled cycles per macroblock
+   * - A clock rate that is not the design's (latencies of 1,000 to 2,000 cycles, long stalls)
+     - ``top.slow``
+     - Stream, decoding and report checks on a 1920x1080 frame
+   * - Each candidate rank, first to fourth, winning
+     - ``top.loop`` (ranks)
+     - Requirement ``ranks`` and the stream check
+   * - Terminate bin with a group of four regular bins before it, slices of one macroblock
+     - ``top.entropy`` (entropy)
+     - Requirement ``terminate`` and the stream check
+   * - Abort and reset while fine decision is busy, early, halfway and late in a frame
+     - ``top.errors`` (decision)
+     - Abort and reset checks, the frame after each, the first access after each reset
+   * - Rate control at three targets, QP changes before an Intra 8x8 macroblock with a coded
+       block pattern of 0 and across the edge of a one-macroblock slice
+     - ``top.rate``
+     - Requirements ``i8_cbp0`` and ``slice_qp``, the stream check and the frame size printed
+       against the target
    * - MAX_WIDTH 1920 and 7680
      - ``top.narrow`` (1920), the other variants (7680)
      - All checks, and a frame of the full width and a push above it in each (width_limit,
@@ -331,7 +408,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.narrow`` (crop, hd)
      - 64x1080 and 1920x1080 frames, stream and decoding checks
    * - Slice edge in the middle of a macroblock pair, one macroblock per slice
-     - ``top.narrow`` (slices), ``top.basic`` (queue)
+     - ``top.narrow`` (slices), ``top.basic`` (queue), ``top.loop`` (mixed), ``top.entropy``
+       (entropy)
      - Stream check
    * - Carry through a long outstanding run next to emulation prevention bytes
      - ``top.basic`` (content, job ``carry``), ``cabac`` for runs of any length
@@ -354,17 +432,19 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Review 1: top-line corner registers
      - ``cd``, ``loop``, ``chroma``, every top-level case with ramps
      - Stream check, read-after-overwrite assertion of alr_nbr
-   * - Review 2: frames one and two macroblocks wide
+   * - Review 2: frames one, two and three macroblocks wide
      - ``top.narrow`` (narrow)
      - Stream check, watchdog
-   * - Review 3: last macroblock Intra 8x8 with nothing queued
+   * - Review 3: last macroblock Intra 8x8 with nothing queued, in frames of 1, 3 and 16
+       macroblocks
      - ``top.basic`` (single)
      - ``o_irq`` rises, report read
    * - Review 4: loop time measured on the pixel pipeline
      - ``top.perf``
      - Throughput table with slot wait, end-to-end and bound
    * - Review 5: alternating types and the fourth candidate winning
-     - ``top.perf`` (``mixed_27``), ``top.basic`` (single, job ``fourth``)
+     - ``top.perf`` (``alternating_22``), ``top.loop`` (mixed), ``top.basic`` (single, job
+       ``fourth``)
      - Loop time of those frames
    * - Review 6: slot waits on textured content at QP 22
      - ``top.perf`` (``textured_22``)
@@ -394,9 +474,10 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
 Not yet covered
 ~~~~~~~~~~~~~~~
 
-* The byte cap, rate control and adaptive quantization (review 8 and 12) are not built, so no
-  test runs a capped or rate-controlled frame. The queue case only checks that a nonzero cap is
-  refused.
+* The byte cap (review 8 and 12) is not built, so no test runs a capped frame. The queue case
+  only checks that a nonzero cap is refused.
+* ``top.rate`` fails. The reference model in this tree takes no rate-control options, so its
+  prepare step stops, and alr_rc codes every macroblock at the job's QP.
 * The macroblock size limit of High profile (review 13) is not enforced by the design or checked
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
