@@ -70,6 +70,11 @@ def stripes(width, height, frame, rng):
     return np.where((x // 16) % 2 == 0, falling, rising)
 
 
+def fine_checker(width, height, frame, rng):
+    y, x = np.mgrid[0:height, 0:width]
+    return np.where(((x // 2) + (y // 2)) % 2 == 0, 132, 124)
+
+
 def flat(level):
     def pattern(width, height, frame, rng):
         return np.full((height, width), level)
@@ -105,6 +110,7 @@ NUMPY = {
     "mbmix": (macroblock_mix, flat(128), checker),
     "blocks": (block_levels, flat(128), flat(128)),
     "stripes": (stripes, flat(128), flat(128)),
+    "finechecker": (fine_checker, flat(128), checker),
 }
 
 CONTENTS = tuple(NUMPY) + LAVFI
