@@ -228,13 +228,16 @@ reset           Reset in mid-traffic after 3,000 cycles, then a reset with write
                 each followed by jobs that must encode correctly
 bus_errors      A read error on one macroblock row, a write error, and an abort with read bursts in
                 flight, each followed by a clean job
-throughput      Nine frames with the queue kept full and the ring never full, a read latency of
+throughput      Ten frames with the queue kept full and the ring never full, a read latency of
                 280 to 300 cycles and no stalls, QP 12 to 51, including ``alternating_22``
-                (256x32), in which every macroblock has the other type than the one before it
+                (256x32), in which every macroblock has the other type than the one before it,
+                and ``fourth_22`` (256x32), in which the fourth candidate wins 93 of the 128
+                blocks and 61 in a row
 decision        An abort after 1, 7 and 14 macroblocks of a 16-macroblock frame have left the loop,
                 and a reset after 2, 9 and 15, each while alr_fd is busy and each followed by a
                 frame that must encode correctly
-ranks           Four frames in which every candidate rank, first to fourth, wins blocks
+ranks           Four frames in which every candidate rank, first to fourth, wins blocks, and a
+                64x64 frame with 13 consecutive blocks won by the fourth candidate
 mixed           Frames 112, 48 and 80 pixels wide of ``mbmix`` content, in which every macroblock
                 has the other type than the one before it, the last one with slices of 3
 entropy         Slices of one macroblock on textured, noise, mixed and flat content, slices of 5 and
@@ -253,6 +256,17 @@ one 1920x1080 frame at QP 51, which takes about 1.3 million cycles. The full wid
 build is covered by a frame one macroblock row high. The slow case runs the same frame with
 latencies several times longer than the block is sized for, because nothing in the design may
 depend on the clock rate.
+
+Four NumPy patterns of ``gen_content.py`` were written for these cases:
+
+* ``mbmix`` alternates a flat macroblock and a two-pixel checkerboard by macroblock address, so
+  the two luma types alternate in raster order at QP 22 and 27.
+* ``blocks`` holds flat 8x8 blocks at three levels, which leave most macroblocks at QP 51
+  without residual, so their last bins before ``end_of_slice_flag`` are regular.
+* ``stripes`` alternates macroblock columns of diagonal stripes of two amplitudes, whose
+  activity makes adaptive quantization change the QP from one macroblock to the next.
+* ``finechecker`` is a two-pixel checkerboard of small amplitude, on which the fourth candidate
+  wins most blocks at QP 22.
 
 The rate case prints each frame's size in bits, its macroblock bits in the model and its
 target. A terminate bin after four regular bins is the case in which the four-bin coder can
@@ -415,8 +429,10 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.basic`` (content, job ``carry``), ``cabac`` for runs of any length
      - Requirement ``carry:10`` and the stream check
    * - Fourth candidate winning on consecutive blocks
-     - ``top.basic`` (single, job ``fourth``)
-     - Requirement ``fourth:5`` and the stream check
+     - ``top.basic`` (single, job ``fourth``), ``top.loop`` (ranks, job ``fourth_run``),
+       ``top.perf`` (``fourth_22``)
+     - Requirements ``fourth:5``, ``fourth:13`` and ``fourth:60``, the stream check and the loop
+       time
    * - Full output ring for thousands of cycles, then abort and reset with bursts in flight
      - ``top.errors`` (ring_full)
      - Abort check, partial frame prefix, the job after the abort and the job after the reset
@@ -443,8 +459,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.perf``
      - Throughput table with slot wait, end-to-end and bound
    * - Review 5: alternating types and the fourth candidate winning
-     - ``top.perf`` (``alternating_22``), ``top.loop`` (mixed), ``top.basic`` (single, job
-       ``fourth``)
+     - ``top.perf`` (``alternating_22``, ``fourth_22``), ``top.loop`` (mixed), ``top.basic``
+       (single, job ``fourth``)
      - Loop time of those frames
    * - Review 6: slot waits on textured content at QP 22
      - ``top.perf`` (``textured_22``)
@@ -481,7 +497,7 @@ Not yet covered
 * The macroblock size limit of High profile (review 13) is not enforced by the design or checked
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
-  found in the generated content is five blocks.
+  in the generated content is 61 blocks, in ``fourth_22``.
 * The coding efficiency against the exhaustive search is printed by ``model_ffmpeg`` for the
   model only, which the RTL matches bit for bit, and is not enforced.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.
