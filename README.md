@@ -81,7 +81,7 @@ is reported without failing the run.
 | --- | --- | --- | --- |
 | RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.perf`) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
-| Pixel-pipeline cycles per macroblock, average | at most 64 | 109.1 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, average | at most 64 | 114.5 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, maximum | at most 96 | 158 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 116.9 | `make test` (`top.perf`) |
 | CABAC bins per cycle at QP 22 | at least 3 | 0.96 | `make test` (`top.perf`) |
