@@ -110,8 +110,9 @@ Statement                         Effect
                                   sent for N cycles with more than half of the ring unread
 ``reset at=N``                    Reset after N cycles
 ``reset read=N``, ``write=N``     Reset once N read or write bursts are outstanding
-``abort mb=N``, ``reset mb=N``    Abort or reset in the first cycle in which N macroblocks
-                                  have left the loop since the statement and alr_fd is busy
+``abort mb=N``, ``reset mb=N``    Reset, or start the CTRL.ABORT write, in the first cycle
+                                  in which N macroblocks have left the loop since the
+                                  statement and alr_fd is busy
 ``read_error job=NAME row=R``     SLVERR on reads of luma macroblock row R of a job
 ``write_error``                   SLVERR on the next write burst
 ``clear_errors``                  Drain, then inject no more errors

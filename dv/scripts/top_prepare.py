@@ -432,7 +432,7 @@ def prepare_case(name, out, model):
                 rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
                 mb_bits = sum(r[48] for r in rows)
                 notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]))
-                if type_changes(rows) == mbs - 1:
+                if mbs > 1 and type_changes(rows) == mbs - 1:
                     flags |= JOB_ALTERNATING
                 summary = (f"{nbytes} bytes, {bins} bins, {line['zero_words']} zero words, "
                            f"psnr {line['psnr_y']}, " + ", ".join(notes))
