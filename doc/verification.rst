@@ -348,11 +348,11 @@ Power
 At the end of every case, once every job has been reported, the host waits for STATUS.BUSY to
 clear and then stays off the register port for 10,000 cycles. It does the same after every
 abort, once the aborted jobs are reported, after every bus error, once the jobs it ended are
-reported, and after every reset in mid-traffic, once the first accesses after it are done. Throughout that window the meter
-asserts that ``unit_busy`` and every clock-gate enable are 0, that no gated clock has an edge,
-and that the outputs of every unit outside alr_regs (the handshakes between units, the ring
-write pointer, the idle and busy flags and the AXI outputs) hold their values. With the gated
-clocks stopped, no register outside alr_regs can change.
+reported, and after every reset in mid-traffic, once the first accesses after it are done.
+Throughout that window the meter asserts that ``unit_busy`` and every clock-gate enable are 0,
+that no gated clock has an edge, and that the outputs of every unit outside alr_regs (the
+handshakes between units, the ring write pointer, the idle and busy flags and the AXI outputs)
+hold their values. With the gated clocks stopped, no register outside alr_regs can change.
 
 Cover points
 ------------
