@@ -307,8 +307,10 @@ Enable duty         Cycles in which the clock-gate enable (``unit_busy``, ``clk_
                     ``flush``) of alr_cd, alr_fd, alr_rec or alr_cabac was high in the frame window,
                     divided by the frame interval, which is the larger of the window and 64 cycles
                     per macroblock. The duty over the window alone is printed beside it.
-Enabled per         Enabled cycles of alr_fd and of alr_rec in the frame window, divided by the
-macroblock          frame's macroblocks
+Enabled per         Enabled cycles of alr_fd and of alr_rec, each counted for the macroblock that
+macroblock          leaves the loop next, summed over the frame and divided by its macroblocks.
+                    Unlike the frame window, this keeps the work of a frame with the frame when
+                    the loop runs ahead of an entropy-bound frame before it.
 =================== ================================================================================
 
 Targets

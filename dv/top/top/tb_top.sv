@@ -571,6 +571,9 @@ module tb_top;
     for (int d = 0; d < DUTY_UNITS; d++) begin
       result.enabled[d] = real'(stat.enabled[d]);
     end
+    for (int d = 0; d < 2; d++) begin
+      result.loop_enabled[d] = real'(stat.loop_enabled[d]);
+    end
     return result;
   endfunction
 
@@ -1372,7 +1375,7 @@ module tb_top;
                rows[i].label, rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average,
                rows[i].loop_max, rows[i].slot_wait, rows[i].end_to_end, rows[i].bins_per_mb,
                rows[i].bins_per_cycle, rows[i].output_stall, rows[i].input_starve,
-               rows[i].enabled[1] / rows[i].mbs, rows[i].enabled[2] / rows[i].mbs, bound);
+               rows[i].loop_enabled[0] / rows[i].mbs, rows[i].loop_enabled[1] / rows[i].mbs, bound);
     end
     print_duty(title, rows);
   endfunction
@@ -1430,6 +1433,7 @@ module tb_top;
     real   enabled         [DUTY_UNITS];
     real   frame_cycles;
     real   duty_mbs;
+    real   loop_enabled    [         2];
     real   mixed_cycles;
     real   mixed_intervals;
     string text;
@@ -1443,6 +1447,7 @@ module tb_top;
     mixed_cycles    = 0.0;
     mixed_intervals = 0.0;
     foreach (enabled[d]) enabled[d] = 0.0;
+    loop_enabled = '{default: 0.0};
     foreach (rows[i]) begin
       if (rows[i].width >= READ_BOUND_WIDTH) begin
         loop_cycles += rows[i].loop_cycles;
@@ -1461,6 +1466,7 @@ module tb_top;
         frame_cycles += rows[i].interval;
         duty_mbs += real'(rows[i].mbs);
         foreach (enabled[d]) enabled[d] += rows[i].enabled[d];
+        foreach (loop_enabled[d]) loop_enabled[d] += rows[i].loop_enabled[d];
       end
     end
 
@@ -1517,15 +1523,15 @@ module tb_top;
       end
 
       // fd and rec are budgeted in enabled cycles per macroblock
-      for (int d = 1; d <= 2; d++) begin
+      foreach (loop_enabled[d]) begin
         text = $sformatf(
             "enabled cycles per macroblock of %s at qp %0d %0.1f, at most %0.0f",
-            DUTY_NAME[d],
+            DUTY_NAME[d+1],
             DUTY_QP,
-            enabled[d] / duty_mbs,
+            loop_enabled[d] / duty_mbs,
             ENABLED_PER_MB_TARGET
         );
-        target(text, enabled[d] <= ENABLED_PER_MB_TARGET * duty_mbs);
+        target(text, loop_enabled[d] <= ENABLED_PER_MB_TARGET * duty_mbs);
       end
     end
     if (targets_missed != 0 && enforce_targets) begin

@@ -36,14 +36,14 @@ module tb_top_meter
   localparam unit_e DUTY_UNIT[DUTY_UNITS] = '{UNIT_CD, UNIT_FD, UNIT_REC, UNIT_CABAC};
 
   longint unsigned             cycle;
-  frame_stat_t                 open_frame      [ JOB_SLOTS];
-  frame_stat_t                 done_frame      [ JOB_SLOTS];
-  longint unsigned             enabled_total   [UNIT_COUNT];
-  longint unsigned             enabled_at_start[ JOB_SLOTS] [UNIT_COUNT];
-  longint unsigned             enabled_at_done [UNIT_COUNT];
+  frame_stat_t                 open_frame        [ JOB_SLOTS];
+  frame_stat_t                 done_frame        [ JOB_SLOTS];
+  longint unsigned             enabled_total     [UNIT_COUNT];
+  longint unsigned             enabled_at_start  [ JOB_SLOTS] [UNIT_COUNT];
+  longint unsigned             enabled_at_done   [UNIT_COUNT];
   longint unsigned             last_done_cycle;
   longint unsigned             starts;
-  bit                          slot_started    [ JOB_SLOTS];
+  bit                          slot_started      [ JOB_SLOTS];
 
   // reconstruction loop
   longint unsigned             loop_accepted;
@@ -52,6 +52,7 @@ module tb_top_meter
   logic            [JOB_W-1:0] last_info_job;
   bit                          last_info_seen;
   longint unsigned             wait_since_info;
+  longint unsigned             loop_enabled_since[         2];
 
   // bin channels
   logic            [JOB_W-1:0] coder_job;
@@ -66,12 +67,13 @@ module tb_top_meter
       open_frame[s].valid = 1'b0;
       done_frame[s].valid = 1'b0;
     end
-    loop_accepted   = 0;
-    info_count      = 0;
-    last_info_seen  = 1'b0;
-    wait_since_info = 0;
-    bypass_declared = 0;
-    bypass_sent     = 0;
+    loop_accepted      = 0;
+    info_count         = 0;
+    last_info_seen     = 1'b0;
+    wait_since_info    = 0;
+    loop_enabled_since = '{default: 0};
+    bypass_declared    = 0;
+    bypass_sent        = 0;
   endfunction
 
   function automatic void release_slot(logic [JOB_W-1:0] slot);
@@ -127,6 +129,10 @@ module tb_top_meter
         if (loop_accepted > info_count && !i_coef_luma_free[info_count%COEF_SLOTS]) begin
           wait_since_info++;
         end
+
+        // fd and rec cycles go to the macroblock that leaves the loop next
+        loop_enabled_since[0] += longint'(i_gate_enable[UNIT_FD]);
+        loop_enabled_since[1] += longint'(i_gate_enable[UNIT_REC]);
         if (i_info_valid) begin
           logic [JOB_W-1:0] slot;
           slot = i_info.pos.job;
@@ -136,6 +142,9 @@ module tb_top_meter
           end
           if (open_frame[slot].valid) begin
             open_frame[slot].mbs++;
+            for (int d = 0; d < 2; d++) begin
+              open_frame[slot].loop_enabled[d] += loop_enabled_since[d];
+            end
             if (last_info_seen && (last_info_job == slot ||
                                    open_frame[slot].start_cycle < last_info_cycle)) begin
               longint unsigned interval;
@@ -149,10 +158,11 @@ module tb_top_meter
             end
           end
           info_count++;
-          last_info_seen  = 1'b1;
-          last_info_cycle = cycle;
-          last_info_job   = slot;
-          wait_since_info = 0;
+          last_info_seen     = 1'b1;
+          last_info_cycle    = cycle;
+          last_info_job      = slot;
+          wait_since_info    = 0;
+          loop_enabled_since = '{default: 0};
         end
 
         // bins by frame, from the regular channel's own count of bypass bins

@@ -17,6 +17,7 @@ package tb_top_pkg;
     longint unsigned output_stall;
     longint unsigned input_starve;
     longint unsigned enabled[DUTY_UNITS];
+    longint unsigned loop_enabled[2];
   } frame_stat_t;
 
   typedef struct {
@@ -79,6 +80,7 @@ package tb_top_pkg;
     real         interval;
     real         window;
     real         enabled[DUTY_UNITS];
+    real         loop_enabled[2];
   } result_t;
 
 endpackage
