@@ -91,7 +91,7 @@ is reported without failing the run.
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
 | Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 100% / 24.5% / 25.7% / 92.4% | `make test` (`top.perf`) |
-| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 83.1 / 87.2 | `make test` (`top.perf`) |
+| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 83.4 / 87.4 | `make test` (`top.perf`) |
 | Bits against the exhaustive search, QP 12 to 51 | at most 3% more | 0.7% to 4.8% more | `make test` (`model_ffmpeg.default`) |
 | PSNR against the exhaustive search, QP 12 to 51 | at most 0.1 dB lower | up to 0.69 dB lower | `make test` (`model_ffmpeg.default`) |
 
@@ -143,7 +143,7 @@ Each line is a feature not yet built, a missed target or a failing test, with it
   simulation of the netlist and line and branch coverage have not been run.
 - `top.targets` fails: it enforces the targets above that the first build misses.
 - The frame alternating Intra 16x16 and Intra 8x8 averages 116.9 loop cycles per macroblock
-  (target 64), and `alr_fd` and `alr_rec` are enabled 83.1 and 87.2 cycles per macroblock at
+  (target 64), and `alr_fd` and `alr_rec` are enabled 83.4 and 87.4 cycles per macroblock at
   QP 37 (target 44), because the first build decides sequentially.
 - `top.rate` fails. The reference model in this tree takes no rate-control options, so the
   case cannot be prepared, and `alr_rc` codes every macroblock at the job's QP.
