@@ -16,6 +16,7 @@ Source         Contents
 ============== ==================================================================================
 main.c         Command line, source padding, parameter sets, slice headers, slice loop, traces
 encode.c       Coarse decision, fine decision, chroma mode, reconstruction, exhaustive search
+rc.c           Macroblock QP: fixed, from a QP file, or from rate control
 predict.c      Intra 8x8 reference filtering and prediction, Intra 16x16 and chroma prediction
 transform.c    Forward and inverse transforms, quantization, scaling, SATD, scans, lambda table
 syntax.c       Macroblock layer, residual blocks, binarization and context index selection
@@ -38,8 +39,14 @@ Building and running
 Option                        Default Meaning
 ============================= ======= ========================================================
 ``--width W``, ``--height H``         Frame size in pixels, both even
-``--qp Q``                            Fixed QP of every macroblock, 0 to 51
+``--qp Q``                            QP field of the job (QPJ), 0 to 51
 ``--slice-mbs S``                     Slice size in macroblocks, at least 1
+``--rc-enable 0|1``           0       RC_ENABLE, 1 turns rate control on
+``--target-bits T``           0       TARGET_BITS, 0 to 2^32 - 1
+``--qp-min Q``                0       QP_MIN, 0 to 63 (at most ``--qp-max`` with rate control)
+``--qp-max Q``                51      QP_MAX, 0 to 63 (at most 51 with rate control)
+``--aq-strength S``           0       AQ_STRENGTH, 0 to 7
+``--qp-file QPS.txt``                 QP of every macroblock from a file, instead of QPJ
 ``--chroma-offset C``         0       ``chroma_qp_index_offset``, -12 to 12
 ``--deblock-disable 0|1``     0       1 sets ``disable_deblocking_filter_idc`` to 1
 ``--level L``                 62      ``level_idc`` of the SPS (the reset value of LEVEL_IDC)
@@ -53,6 +60,16 @@ Option                        Default Meaning
 ``--recon-padded RECONP.yuv``         Reconstruction at the coded size
 ``--trace DIR``                       Trace folder, created when missing
 ============================= ======= ========================================================
+
+The job options take the values of the job registers of the same names (see the interface
+manual), and the model refuses a combination that a push refuses. Without ``--rc-enable 1`` or
+``--qp-file`` every macroblock uses QPJ.
+
+A QP file holds decimal QPs from 0 to 51 separated by white space, one per macroblock in raster
+order, either for one frame, which then applies to every frame, or for every frame in turn. It
+cannot be combined with rate control. QPJ still sets the lambda of the coarse decision, as it
+does in the design. The file lets a test drive any QP pattern through ``mb_qp_delta``, the slice
+QP and ``QP_pred``.
 
 SRC.nv12 holds N frames of NV12 with a stride equal to the width: W x H luma bytes, then
 W x H / 2 bytes of interleaved Cb, Cr pairs. Both reconstruction files are planar I420 (Y, then
@@ -98,6 +115,7 @@ File                Contents
 ``coef_f.txt``      One line per macroblock with its levels in the coefficient buffer layout
 ``bins_f.txt``      Every bin in coding order, with slice and macroblock markers
 ``slice_f_k.bin``   The CABAC data of slice ``k`` alone
+``rows_f.txt``      One line per macroblock row: row, row QP, ``dq`` and the row's bits
 =================== =============================================================================
 
 Every line of the text files is a list of decimal integers separated by single spaces, in

@@ -479,6 +479,7 @@ void encode_macroblock(frame_state *frame, mb_record *mb) {
   memset(mb->luma, 0, sizeof(mb->luma));
   memset(mb->chroma, 0, sizeof(mb->chroma));
   coarse_decision(frame, mb);
+  mb->qp = rc_macroblock_qp(frame->rc, mb->addr, mb->activity);
 
   for (int block = 0; block < 4; block++) {
     mb->prev_flag[block] = 0;

@@ -12,12 +12,15 @@ typedef struct {
   const char *recon;
   const char *recon_padded;
   const char *trace;
+  const char *qp_file;
   int frames;
 } file_options;
 
 static void usage(void) {
   fprintf(stderr,
           "usage: alr_model --width W --height H --qp Q --slice-mbs S [--chroma-offset C]\n"
+          "         [--rc-enable 0|1] [--target-bits T] [--qp-min Q] [--qp-max Q]\n"
+          "         [--aq-strength S] [--qp-file QPS.txt]\n"
           "         [--deblock-disable 0|1] [--level L] [--idr-pic-id 0|1]\n"
           "         [--cabac-zero-words 0|1] [--exhaustive] --in SRC.nv12 [--frames N]\n"
           "         --out STREAM.264 [--recon RECON.yuv] [--recon-padded RECONP.yuv]\n"
@@ -30,11 +33,18 @@ static void fail(const char *message, const char *detail) {
   exit(1);
 }
 
-static int parse_int(const char *text, const char *name) {
+static long long parse_long(const char *text, const char *name) {
   char *end;
-  long value = strtol(text, &end, 10);
+  long long value = strtoll(text, &end, 10);
 
   if (*text == '\0' || *end != '\0') fail("bad value for", name);
+  return value;
+}
+
+static int parse_int(const char *text, const char *name) {
+  long long value = parse_long(text, name);
+
+  if (value < -2147483647LL || value > 2147483647LL) fail("bad value for", name);
   return (int)value;
 }
 
@@ -50,6 +60,29 @@ static void *allocate(size_t size) {
 
   if (!memory) fail("out of memory", NULL);
   return memory;
+}
+
+/* qps separated by white space, one per macroblock in raster order */
+static uint8_t *read_qp_list(const char *path, size_t *count) {
+  FILE *file = open_file(path, "r");
+  size_t capacity = 1024;
+  uint8_t *list = allocate(capacity);
+  int value;
+  int matched;
+
+  *count = 0;
+  while ((matched = fscanf(file, "%d", &value)) == 1) {
+    if (value < 0 || value > 51) fail("qp outside 0 to 51 in", path);
+    if (*count == capacity) {
+      capacity *= 2;
+      list = realloc(list, capacity);
+      if (!list) fail("out of memory", NULL);
+    }
+    list[(*count)++] = (uint8_t)value;
+  }
+  if (matched != EOF) fail("not a qp in", path);
+  fclose(file);
+  return list;
 }
 
 /* parameter sets */
@@ -219,7 +252,8 @@ static void trace_levels(FILE *out, const mb_record *mb) {
 
 /* one frame is one job */
 static void encode_frame(frame_state *frame, FILE *stream, const char *trace, int index,
-                         uint64_t *bytes, uint64_t *bins, int *zero_words) {
+                         const uint8_t *qp_list, uint64_t *bytes, uint64_t *bins,
+                         int *zero_words) {
   const job_config *job = frame->job;
   int width_mbs = job->width_mbs;
   int slices = (job->frame_mbs + job->slice_mbs - 1) / job->slice_mbs;
@@ -227,7 +261,11 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
   cabac_coder coder;
   size_t vcl_bytes = 0;
 
+  rc_settings settings = {job->rc_enable, job->target_bits, job->qp, job->qp_min,
+                          job->qp_max,   job->aq_strength, qp_list};
+
   memset(&coder, 0, sizeof(coder));
+  rc_frame_start(frame->rc, &settings, job->width_mbs, job->height_mbs);
   *zero_words = 0;
   long start = ftell(stream);
   write_sps(stream, job);
@@ -237,11 +275,11 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     int first = slice * job->slice_mbs;
     int last = first + job->slice_mbs < job->frame_mbs ? first + job->slice_mbs - 1
                                                         : job->frame_mbs - 1;
-    int slice_qp = job->qp;
+    int slice_qp = -1;
     bit_writer header;
     bit_writer data;
     uint64_t previous_bits = 0;
-    int qp_pred = slice_qp;
+    int qp_pred = -1;
 
     /* positions and availability */
     for (int addr = first; addr <= last; addr++) {
@@ -257,20 +295,25 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
       mb->avail_b = mb->y > 0 && addr - width_mbs >= first;
       mb->avail_c = mb->y > 0 && mb->x < width_mbs - 1 && addr - width_mbs + 1 >= first;
       mb->avail_d = mb->y > 0 && mb->x > 0 && addr - width_mbs - 1 >= first;
-      mb->qp = job->qp;
     }
 
     bits_init(&header);
     bits_init(&data);
-    write_slice_header(&header, job, first, slice_qp);
-    cabac_start(&coder, &data, slice_qp, bin_trace);
-    if (bin_trace)
-      fprintf(bin_trace, "S %d %d %d %d\n", first, slice_qp, slice == 0, slice == slices - 1);
 
     for (int addr = first; addr <= last; addr++) {
       mb_record *mb = &frame->mbs[addr];
 
       encode_macroblock(frame, mb);
+      if (mb->qp < 0 || mb->qp > 51) fail("rate control gave no qp for a macroblock", NULL);
+
+      /* the slice qp is that of the first macroblock, so the header waits for it */
+      if (addr == first) {
+        slice_qp = qp_pred = mb->qp;
+        write_slice_header(&header, job, first, slice_qp);
+        cabac_start(&coder, &data, slice_qp, bin_trace);
+        if (bin_trace)
+          fprintf(bin_trace, "S %d %d %d %d\n", first, slice_qp, slice == 0, slice == slices - 1);
+      }
 
       /* qp prediction as the decoder sees it */
       if (mb->i16 || mb->cbp_luma || mb->cbp_chroma) {
@@ -289,6 +332,7 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
       cabac_terminate(&coder, addr == last);
       mb->bits = (long)(cabac_bit_count(&coder) - previous_bits);
       previous_bits = cabac_bit_count(&coder);
+      if (rc_add_bits(frame->rc, addr, mb->bits) != 0) fail("rate control bits out of order", NULL);
       if (bin_trace) fprintf(bin_trace, "M %d %ld\n", addr, mb->bits);
     }
     if (bin_trace) fprintf(bin_trace, "E\n");
@@ -337,6 +381,12 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     }
     fclose(mb_trace);
     fclose(coef_trace);
+
+    FILE *row_trace = trace_file(trace, "rows", index, -1, "w");
+    for (int row = 0; row < job->height_mbs; row++)
+      fprintf(row_trace, "%d %d %d %llu\n", row, rc_row_qp(frame->rc, row),
+              frame->rc->row_dq[row], (unsigned long long)frame->rc->row_bits[row]);
+    fclose(row_trace);
   }
   *bytes = (uint64_t)(ftell(stream) - start);
   *bins = coder.bins;
@@ -351,6 +401,7 @@ int main(int argc, char **argv) {
   job.width = job.height = job.qp = job.slice_mbs = -1;
   job.level = 62;
   job.zero_words = 1;
+  job.qp_max = 51;
   files.frames = -1;
 
   /* command line */
@@ -369,6 +420,20 @@ int main(int argc, char **argv) {
       job.height = parse_int(value, name);
     else if (!strcmp(name, "--qp"))
       job.qp = parse_int(value, name);
+    else if (!strcmp(name, "--rc-enable"))
+      job.rc_enable = parse_int(value, name);
+    else if (!strcmp(name, "--target-bits")) {
+      long long target = parse_long(value, name);
+      if (target < 0 || target > 0xFFFFFFFFLL) fail("target bits must be 0 to 2^32 - 1", NULL);
+      job.target_bits = (uint32_t)target;
+    } else if (!strcmp(name, "--qp-min"))
+      job.qp_min = parse_int(value, name);
+    else if (!strcmp(name, "--qp-max"))
+      job.qp_max = parse_int(value, name);
+    else if (!strcmp(name, "--aq-strength"))
+      job.aq_strength = parse_int(value, name);
+    else if (!strcmp(name, "--qp-file"))
+      files.qp_file = value;
     else if (!strcmp(name, "--slice-mbs"))
       job.slice_mbs = parse_int(value, name);
     else if (!strcmp(name, "--chroma-offset"))
@@ -410,6 +475,13 @@ int main(int argc, char **argv) {
   if (job.idr_pic_id < 0 || job.idr_pic_id > 1) fail("idr_pic_id must be 0 or 1", NULL);
   if (job.zero_words < 0 || job.zero_words > 1) fail("cabac zero words must be 0 or 1", NULL);
   if (job.level < 0 || job.level > 255) fail("level must be 0 to 255", NULL);
+  if (job.rc_enable < 0 || job.rc_enable > 1) fail("rc enable must be 0 or 1", NULL);
+  if (job.qp_min < 0 || job.qp_min > 63 || job.qp_max < 0 || job.qp_max > 63)
+    fail("qp bounds must be 0 to 63", NULL);
+  if (job.rc_enable && (job.qp_max > 51 || job.qp_min > job.qp_max))
+    fail("rate control needs qp min <= qp max <= 51", NULL);
+  if (job.aq_strength < 0 || job.aq_strength > 7) fail("aq strength must be 0 to 7", NULL);
+  if (job.rc_enable && files.qp_file) fail("a qp file and rate control exclude each other", NULL);
 
   job.width_mbs = (job.width + 15) / 16;
   job.height_mbs = (job.height + 15) / 16;
@@ -446,7 +518,15 @@ int main(int argc, char **argv) {
     p->cr = allocate((size_t)p->chroma_stride * p->chroma_rows);
   }
   frame.mbs = allocate(sizeof(mb_record) * (size_t)job.frame_mbs);
+  frame.rc = allocate(sizeof(rate_control));
   uint8_t *nv12 = allocate(frame_bytes);
+  size_t qp_count = 0;
+  uint8_t *qp_list = files.qp_file ? read_qp_list(files.qp_file, &qp_count) : NULL;
+
+  if (qp_list && qp_count != (size_t)job.frame_mbs &&
+      qp_count != (size_t)job.frame_mbs * (size_t)files.frames)
+    fail("qp file must hold one qp per macroblock of one frame or of every frame:",
+         files.qp_file);
 
   for (int index = 0; index < files.frames; index++) {
     uint64_t bytes;
@@ -456,7 +536,10 @@ int main(int argc, char **argv) {
     if (fread(nv12, 1, frame_bytes, input) != frame_bytes) fail("short read from", files.input);
     load_frame(&frame.source, nv12, &job);
     memset(frame.recon.y, 0, (size_t)frame.recon.luma_stride * frame.recon.luma_rows);
-    encode_frame(&frame, stream, files.trace, index, &bytes, &bins, &zero_words);
+    const uint8_t *frame_qps = NULL;
+    if (qp_list)
+      frame_qps = qp_list + (qp_count == (size_t)job.frame_mbs ? 0 : (size_t)index * job.frame_mbs);
+    encode_frame(&frame, stream, files.trace, index, frame_qps, &bytes, &bins, &zero_words);
     if (recon) write_planes(recon, &frame.recon, job.width, job.height);
     if (recon_padded)
       write_planes(recon_padded, &frame.recon, frame.recon.luma_stride, frame.recon.luma_rows);

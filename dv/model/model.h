@@ -5,6 +5,8 @@
 #include <stdint.h>
 #include <stdio.h>
 
+#include "rc.h"
+
 #define CTX_COUNT 460
 #define LUMA_LEVELS 256
 #define CHROMA_LEVELS 128
@@ -65,6 +67,11 @@ typedef struct {
   int height_mbs;
   int frame_mbs;
   int qp;
+  int rc_enable;
+  uint32_t target_bits;
+  int qp_min;
+  int qp_max;
+  int aq_strength;
   int slice_mbs;
   int chroma_offset;
   int deblock_disable;
@@ -130,6 +137,7 @@ typedef struct {
   picture source;
   picture recon;
   mb_record *mbs;
+  rate_control *rc;
 } frame_state;
 
 /* transforms and quantization */
