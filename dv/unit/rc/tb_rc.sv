@@ -2,8 +2,36 @@ module tb_rc;
 
   import alr_pkg::*;
 
-  localparam int ITEMS = 3000;
+  import "DPI-C" function void rc_dpi_start(
+    int     enable,
+    longint target,
+    int     qp,
+    int     qp_min,
+    int     qp_max,
+    int     strength,
+    int     width_mbs,
+    int     height_mbs
+  );
+  import "DPI-C" function int rc_dpi_qp(
+    int addr,
+    int activity
+  );
+  import "DPI-C" function int rc_dpi_bits(
+    int addr,
+    int bits
+  );
+
+  localparam int ITEMS = 6000;
   localparam int WATCHDOG = 5000;
+  localparam int REPLAY_FRAMES = 8;
+
+  typedef struct {
+    cd_mb_t mb;
+    int     qp;
+    int     bits;
+    int     frame;
+    bit     first;
+  } item_t;
 
   logic                     clk;
   logic                     gated_clk;
@@ -23,19 +51,35 @@ module tb_rc;
   logic                     bits_valid;
   mb_bits_t                 bits;
 
+  int                       target_share;
   int                       in_stall;
   int                       fd_stall;
   int                       chroma_stall;
+  int                       bits_stall;
+  int                       bits_hold_start;
+  int                       bits_hold;
   bit                       hold;
   bit                       quiet;
   bit                       offer_now;
   bit                       reset_seen;
-  loop_mb_t                 accepted      [$];
+  bit                       check_busy;
+
+  item_t                    script          [        $];
+  item_t                    offered;
+  item_t                    accepted        [        $];
+  item_t                    pending         [        $];
+  job_t                     frame_job       [int];
+  int                       observed        [longint];
+  int                       outstanding     [JOB_SLOTS];
+  int                       frames_made;
+  int                       target_frames;
   int                       fd_next;
   int                       chroma_next;
+  int                       released;
   int                       sent;
   int                       fd_count;
   int                       chroma_count;
+  int                       bits_count;
   int                       errors;
   longint                   cycle;
   longint                   last_progress;
@@ -82,6 +126,11 @@ module tb_rc;
     return ($urandom % 100) < percent;
   endfunction
 
+  function automatic int pick(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // frame generation
   function automatic cd_mb_t random_mb();
     logic [5*32-1:0] value;
     for (int i = 0; i < 5; i++) begin
@@ -90,31 +139,150 @@ module tb_rc;
     return cd_mb_t'(value[$bits(cd_mb_t)-1:0]);
   endfunction
 
-  // what fixed qp makes of a coarse decision
-  function automatic loop_mb_t expect_of(cd_mb_t mb);
+  function automatic int random_activity();
+    case ($urandom % 5)
+      0: return 0;
+      1: return pick(1, 63);
+      2: return pick(64, 4095);
+      3: return pick(4096, 32767);
+      default: return pick(0, 65535);
+    endcase
+  endfunction
+
+  function automatic int random_level();
+    case ($urandom % 4)
+      0: return pick(0, 20);
+      1: return pick(20, 500);
+      2: return pick(500, 5000);
+      default: return pick(5000, 40000);
+    endcase
+  endfunction
+
+  function automatic job_t random_job(bit target, int width_mbs, int height_mbs, int level);
+    job_t            job;
+    logic [9*32-1:0] value;
+    for (int i = 0; i < 9; i++) begin
+      value[32*i+:32] = $urandom;
+    end
+    job            = job_t'(value[$bits(job_t)-1:0]);
+    job.width      = DIM_W'(16 * width_mbs);
+    job.height     = DIM_W'(16 * height_mbs);
+    job.width_mbs  = MB_X_W'(width_mbs);
+    job.height_mbs = MB_Y_W'(height_mbs);
+    job.frame_mbs  = MB_ADDR_W'(width_mbs * height_mbs);
+    job.slice_mbs  = MB_ADDR_W'(pick(1, width_mbs * height_mbs));
+    job.rc_enable  = target;
+    job.qp         = QP_W'(pick(0, QP_MAX));
+    job.byte_cap   = '0;
+    if (target) begin
+      case ($urandom % 4)
+        0: begin
+          job.qp_min = '0;
+          job.qp_max = QP_W'(QP_MAX);
+        end
+        1: begin
+          job.qp_min = QP_W'(pick(0, QP_MAX));
+          job.qp_max = job.qp_min;
+        end
+        default: begin
+          job.qp_min = QP_W'(pick(0, QP_MAX));
+          job.qp_max = QP_W'(pick(int'(job.qp_min), QP_MAX));
+        end
+      endcase
+      case ($urandom % 8)
+        0: job.target_bits = '0;
+        1: job.target_bits = '1;
+        default:
+        job.target_bits = 32'(longint'(width_mbs * height_mbs) * level * pick(25, 400) / 100);
+      endcase
+    end
+    return job;
+  endfunction
+
+  // one frame into the script, with the model's qp for each macroblock
+  function automatic void make_frame(bit target, int width_mbs, int height_mbs);
+    job_t job;
+    int   level = random_level();
+    int   frame = frames_made++;
+    int   slot = frame % JOB_SLOTS;
+    int   slice_first = 0;
+    job              = random_job(target, width_mbs, height_mbs, level);
+    frame_job[frame] = job;
+    target_frames += int'(target);
+    rc_dpi_start(int'(job.rc_enable), longint'(job.target_bits), int'(job.qp), int'(job.qp_min),
+                 int'(job.qp_max), int'(job.aq_strength), width_mbs, height_mbs);
+    for (int addr = 0; addr < width_mbs * height_mbs; addr++) begin
+      item_t item;
+      int    x = addr % width_mbs;
+      int    y = addr / width_mbs;
+      if (addr - slice_first == int'(job.slice_mbs)) slice_first = addr;
+      item.mb = random_mb();
+      item.mb.pos.job = JOB_W'(slot);
+      item.mb.pos.frame_seq = FRAME_SEQ_W'(frame);
+      item.mb.pos.mb_x = MB_X_W'(x);
+      item.mb.pos.mb_y = MB_Y_W'(y);
+      item.mb.pos.mb_addr = MB_ADDR_W'(addr);
+      item.mb.pos.first_in_slice = addr == slice_first;
+      item.mb.pos.last_in_slice = addr + 1 == slice_first + int'(job.slice_mbs) ||
+          addr + 1 == width_mbs * height_mbs;
+      item.mb.pos.last_in_row = x == width_mbs - 1;
+      item.mb.pos.last_in_frame = addr + 1 == width_mbs * height_mbs;
+      item.mb.activity = 16'(random_activity());
+      item.bits = chance(5) ? 0 : pick(0, level > 32767 ? 65535 : 2 * level);
+      item.frame = frame;
+      item.first = addr == 0;
+      item.qp = rc_dpi_qp(addr, int'(item.mb.activity));
+      if (item.qp < 0) $fatal(1, "model gave no qp for frame %0d macroblock %0d", frame, addr);
+      if (rc_dpi_bits(addr, item.bits) != 0) $fatal(1, "model refused the bits of %0d", addr);
+      script.push_back(item);
+    end
+  endfunction
+
+  function automatic void make_random_frame();
+    int shape = $urandom % 4;
+    int width_mbs = shape == 0 ? pick(1, 2) : pick(1, 8);
+    int height_mbs = shape == 0 ? pick(8, 24) : pick(1, 8);
+    make_frame(chance(target_share), width_mbs, height_mbs);
+  endfunction
+
+  // the same frame again under a new number, for the timing check
+  function automatic void repeat_frame(int frame, item_t items[$]);
+    int copy = frames_made++;
+    frame_job[copy] = frame_job[frame];
+    foreach (items[i]) begin
+      item_t item = items[i];
+      item.frame = copy;
+      script.push_back(item);
+    end
+  endfunction
+
+  function automatic loop_mb_t expect_of(item_t item);
     loop_mb_t value;
     value         = '0;
-    value.cd      = mb;
-    value.qp      = jobs[mb.pos.job].qp;
+    value.cd      = item.mb;
+    value.qp      = QP_W'(item.qp);
     value.reduced = 1'b0;
     return value;
   endfunction
 
-  // producer
+  // producer; a frame starts only once its slot has no macroblock or bits in flight
   always @(posedge clk) begin
     if (quiet || flush) begin
       in_valid <= 1'b0;
     end else begin
       if (in_valid && in_ready) begin
-        accepted.push_back(expect_of(in_mb));
+        accepted.push_back(offered);
+        outstanding[offered.mb.pos.job]++;
         sent++;
       end
-      if ((!in_valid || in_ready) && !hold && sent < ITEMS && (offer_now || !chance(
+      if ((!in_valid || in_ready) && !hold && script.size() > 0 && (offer_now || !chance(
               in_stall
-          ))) begin
+          )) && !(script[0].first && outstanding[script[0].mb.pos.job] != 0)) begin
         offer_now = 1'b0;
+        offered   = script.pop_front();
+        if (offered.first) jobs[offered.mb.pos.job] <= frame_job[offered.frame];
         in_valid <= 1'b1;
-        in_mb    <= random_mb();
+        in_mb    <= offered.mb;
       end else if (in_valid && in_ready) begin
         in_valid <= 1'b0;
       end
@@ -139,30 +307,70 @@ module tb_rc;
         fail("both loops offered a descriptor at different positions");
       end
       if (!flush && fd_valid && fd_ready) begin
-        if (fd_next >= accepted.size()) fail("fd took a descriptor that was never sent");
-        else if (out_mb != accepted[fd_next]) fail($sformatf("fd descriptor %0d differs", fd_next));
+        if (fd_next >= accepted.size()) begin
+          fail("fd took a descriptor that was never sent");
+        end else begin
+          observed[{
+            32'(accepted[fd_next].frame), 32'(accepted[fd_next].mb.pos.mb_addr)
+          }] = int'(out_mb.qp);
+          if (out_mb != expect_of(accepted[fd_next])) begin
+            fail($sformatf(
+                 "fd descriptor %0d (frame %0d macroblock %0d) differs: qp %0d, expected %0d",
+                 fd_next,
+                 accepted[fd_next].frame,
+                 accepted[fd_next].mb.pos.mb_addr,
+                 out_mb.qp,
+                 accepted[fd_next].qp
+                 ));
+          end
+        end
         fd_next++;
         fd_count++;
         last_progress = cycle;
       end
       if (!flush && chroma_valid && chroma_ready) begin
         if (chroma_next >= accepted.size()) fail("chroma took a descriptor that was never sent");
-        else if (out_mb != accepted[chroma_next]) begin
+        else if (out_mb != expect_of(accepted[chroma_next])) begin
           fail($sformatf("chroma descriptor %0d differs", chroma_next));
         end
         chroma_next++;
         chroma_count++;
         last_progress = cycle;
       end
+
+      // a macroblock has left once both loops took it, and only then are its bits coded
+      while (released < fd_next && released < chroma_next && released < accepted.size()) begin
+        pending.push_back(accepted[released]);
+        released++;
+      end
       fd_ready     <= !chance(fd_stall);
       chroma_ready <= !chance(chroma_stall);
     end
   end
 
-  // the unused bit counts arrive as they would from the coder
+  // bit counts in coding order, late and with gaps
   always @(posedge clk) begin
-    bits_valid <= rst_n && chance(10);
-    bits       <= mb_bits_t'($urandom);
+    bits_valid <= 1'b0;
+    if (rst_n && !flush && !quiet) begin
+      if (bits_hold > 0) begin
+        bits_hold--;
+      end else if (chance(bits_hold_start)) begin
+        bits_hold = pick(20, 300);
+      end else if (pending.size() > 0 && !chance(bits_stall)) begin
+        bits_valid   <= 1'b1;
+        bits.job     <= pending[0].mb.pos.job;
+        bits.mb_addr <= pending[0].mb.pos.mb_addr;
+        bits.bits    <= MB_BITS_W'(pending[0].bits);
+        outstanding[pending[0].mb.pos.job]--;
+        void'(pending.pop_front());
+        bits_count++;
+        last_progress = cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_busy && rst_n && bits_valid && !busy) fail("o_busy low while i_bits_valid is high");
   end
 
   always @(posedge clk) begin
@@ -177,19 +385,54 @@ module tb_rc;
     end
   end
 
+  // a flush or reset drops what is in flight and the rest of the frame being sent
   function automatic void drop_all();
+    while (script.size() > 0 && !script[0].first) void'(script.pop_front());
     accepted.delete();
+    pending.delete();
     fd_next     = 0;
     chroma_next = 0;
+    released    = 0;
+    bits_hold   = 0;
+    for (int j = 0; j < JOB_SLOTS; j++) outstanding[j] = 0;
   endfunction
 
-  task automatic run_phase(int items, int stall_in, int stall_fd, int stall_chroma);
+  // frames not yet started leave the script, the one being sent stays
+  function automatic void clear_script();
+    int keep = 0;
+    while (keep < script.size() && !script[keep].first) keep++;
+    while (script.size() > keep) void'(script.pop_back());
+  endfunction
+
+  function automatic void top_up();
+    while (script.size() < 200) make_random_frame();
+  endfunction
+
+  task automatic run_phase(int items, int stall_in, int stall_fd, int stall_chroma, int stall_bits,
+                           int hold_bits);
     int target;
-    in_stall     = stall_in;
-    fd_stall     = stall_fd;
-    chroma_stall = stall_chroma;
-    target       = sent + items;
-    wait (sent >= target || sent >= ITEMS);
+    in_stall        = stall_in;
+    fd_stall        = stall_fd;
+    chroma_stall    = stall_chroma;
+    bits_stall      = stall_bits;
+    bits_hold_start = hold_bits;
+    target          = sent + items;
+    while (sent < target) begin
+      top_up();
+      @(posedge clk);
+    end
+  endtask
+
+  // send the script and wait until everything has left and its bits arrived
+  task automatic finish();
+    wait (script.size() == 0);
+    wait (!in_valid && fd_next == accepted.size() && chroma_next == accepted.size() &&
+          pending.size() == 0);
+  endtask
+
+  task automatic settle();
+    clear_script();
+    finish();
   endtask
 
   task automatic abort(bit use_reset);
@@ -213,61 +456,129 @@ module tb_rc;
     last_progress = cycle;
   endtask
 
-  initial begin
-    errors        = 0;
-    sent          = 0;
-    fd_count      = 0;
-    chroma_count  = 0;
-    cycle         = 0;
-    last_progress = 0;
-    flush         = 1'b0;
-    rst_n         = 1'b0;
-    hold          = 1'b0;
-    quiet         = 1'b1;
-    offer_now     = 1'b1;
-    in_stall      = 30;
-    fd_stall      = 30;
-    chroma_stall  = 30;
-    void'($urandom(7));
-    drop_all();
-    for (int j = 0; j < JOB_SLOTS; j++) begin
-      jobs[j]    = '0;
-      jobs[j].qp = QP_W'(j == 0 ? 0 : (j == 3 ? QP_MAX : 12 + 13 * j));
-    end
-    repeat (3) @(posedge clk);
-    quiet <= 1'b0;
-    @(posedge clk);
-    rst_n <= 1'b1;
-
-    run_phase(400, 30, 30, 30);
-    run_phase(300, 10, 90, 5);
-    run_phase(300, 10, 5, 90);
-    abort(1'b0);
-    run_phase(300, 50, 20, 60);
-    abort(1'b1);
-    run_phase(300, 0, 50, 50);
-
-    // one descriptor per cycle when nothing stalls
-    in_stall     = 0;
-    fd_stall     = 0;
-    chroma_stall = 0;
+  // one descriptor per cycle when nothing stalls, on fixed-qp frames
+  task automatic stream(bit target, bit enforce);
+    in_stall        = 0;
+    fd_stall        = 0;
+    chroma_stall    = 0;
+    bits_stall      = 0;
+    bits_hold_start = 0;
+    settle();
     hold <= 1'b1;
-    wait (fd_next == accepted.size() && chroma_next == accepted.size());
+    for (int f = 0; f < 8; f++) make_frame(target, 8, 5);
+    @(posedge clk);
     hold <= 1'b0;
     repeat (2) @(posedge clk);
     stream_start = cycle;
     stream_items = sent;
     wait (sent >= stream_items + 200);
-    if (cycle - stream_start > 205) begin
+    $display("200 descriptors of %0s frames in %0d cycles without stalls",
+             target ? "rate-controlled" : "fixed-qp", cycle - stream_start);
+    if (enforce && cycle - stream_start > 205) begin
       fail($sformatf("200 descriptors took %0d cycles", cycle - stream_start));
     end
-    $display("200 descriptors in %0d cycles without stalls", cycle - stream_start);
+  endtask
 
-    run_phase(ITEMS, 40, 40, 40);
-    wait (fd_next == accepted.size() && chroma_next == accepted.size());
+  // same frames, bits and jobs under two timings must give the same qps
+  task automatic replay_check();
+    int    first;
+    int    copies  [REPLAY_FRAMES];
+    item_t original[REPLAY_FRAMES] [$];
+    settle();
+    first = frames_made;
+    for (int f = 0; f < REPLAY_FRAMES; f++) begin
+      int start = script.size();
+      make_frame(f % 4 != 3 && target_share > 0, pick(1, 4), pick(4, 12));
+      for (int i = start; i < script.size(); i++) original[f].push_back(script[i]);
+    end
+    run_phase(0, 0, 0, 0, 0, 0);
+    finish();
+    for (int f = 0; f < REPLAY_FRAMES; f++) begin
+      copies[f] = frames_made;
+      repeat_frame(first + f, original[f]);
+    end
+    in_stall        = 50;
+    fd_stall        = 60;
+    chroma_stall    = 40;
+    bits_stall      = 85;
+    bits_hold_start = 3;
+    finish();
+    for (int f = 0; f < REPLAY_FRAMES; f++) begin
+      for (int addr = 0; addr < original[f].size(); addr++) begin
+        longint early = {32'(first + f), 32'(addr)};
+        longint late = {32'(copies[f]), 32'(addr)};
+        if (!observed.exists(early) || !observed.exists(late)) begin
+          fail($sformatf("frame %0d macroblock %0d not seen in both runs", first + f, addr));
+        end else if (observed[early] != observed[late]) begin
+          fail($sformatf(
+               "frame %0d macroblock %0d: qp %0d with bits on time, %0d with bits late",
+               first + f,
+               addr,
+               observed[early],
+               observed[late]
+               ));
+        end
+      end
+    end
+    $display("%0d frames gave the same qps with bits on time and with bits late", REPLAY_FRAMES);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("target_share=%d", target_share)) target_share = 0;
+    errors          = 0;
+    sent            = 0;
+    fd_count        = 0;
+    chroma_count    = 0;
+    bits_count      = 0;
+    frames_made     = 0;
+    target_frames   = 0;
+    cycle           = 0;
+    last_progress   = 0;
+    released        = 0;
+    bits_hold       = 0;
+    flush           = 1'b0;
+    rst_n           = 1'b0;
+    hold            = 1'b0;
+    quiet           = 1'b1;
+    offer_now       = 1'b1;
+    check_busy      = target_share > 0;
+    in_stall        = 30;
+    fd_stall        = 30;
+    chroma_stall    = 30;
+    bits_stall      = 30;
+    bits_hold_start = 0;
+    begin
+      int seed;
+      if (!$value$plusargs("seed=%d", seed)) seed = 7;
+      void'($urandom(seed));
+    end
+    drop_all();
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      jobs[j] = random_job(1'b0, 1, 1, 0);
+    end
+    top_up();
+    repeat (3) @(posedge clk);
+    quiet <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    run_phase(800, 30, 30, 30, 30, 1);
+    run_phase(600, 10, 90, 5, 50, 0);
+    run_phase(600, 10, 5, 90, 10, 2);
+    abort(1'b0);
+    run_phase(600, 50, 20, 60, 70, 1);
+    abort(1'b1);
+    run_phase(600, 0, 50, 50, 90, 0);
+    stream(1'b0, 1'b1);
+    if (target_share > 0) stream(1'b1, 1'b0);
+    replay_check();
+    run_phase(ITEMS - sent > 0 ? ITEMS - sent : 0, 40, 40, 40, 40, 1);
+    settle();
     repeat (20) @(posedge clk);
     if (!idle || busy) fail("not idle at the end");
-    $display("%0d sent, %0d taken by fd, %0d taken by chroma", sent, fd_count, chroma_count);
+    $display(
+        "%0d frames (%0d rate-controlled), %0d descriptors sent, %0d taken by fd, %0d by chroma, %0d bit counts",
+        frames_made, target_frames, sent, fd_count, chroma_count, bits_count);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
