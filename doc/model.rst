@@ -218,6 +218,44 @@ four blocks plus lambda(QP) times one mode bit. Intra 16x16 is chosen when its b
 most the sum of the four block costs. The chroma mode, quantization and syntax are those of the
 normal mode, and the stream decodes to the reconstruction exactly as in the normal mode.
 
+Macroblock QP
+-------------
+
+``rc.c`` gives every macroblock its QP in raster order, after the coarse decision has produced
+its activity and before the fine decision, which already uses that QP for its lambda. With
+``--qp-file`` the QP is read from the list, without rate control it is QPJ, and with
+``--rc-enable 1`` it follows the section Rate control of the Encoding rules. The slice loop
+writes the slice header and initializes the contexts only once the slice's first macroblock has
+its QP, because that QP is the slice QP. ``mb_qp_delta`` and ``QP_pred`` then follow the
+Macroblock layer rules, so an Intra 8x8 macroblock whose coded block pattern is 0 sends nothing
+and passes ``QP_pred`` on to the next macroblock.
+
+Rate control adds each macroblock's bits to its row as soon as the macroblock is coded. The row
+QP of row ``r`` is formed when its first macroblock asks for a QP, from the exact bits of rows 0
+to ``r - 2``, and the model stops with an error if any of those bits are missing. Nothing in the
+model depends on when a count would arrive in the design. ``rows_f.txt`` records the row QP
+``QPR(r)``, the step ``dq`` (0 for rows 0 and 1) and the bits of every row.
+
+The same functions are compiled into the rate-control unit test through DPI-C, where they give
+the expected QP of every macroblock (see ``dv/unit/rc``).
+
+Readings of the rules
+~~~~~~~~~~~~~~~~~~~~~
+
+Three points of the Rate control rules allow more than one reading. The model takes the one the
+text supports best:
+
+* ``QPR(0)`` and ``QPR(1)`` are QPJ itself, not clamped to QPMIN and QPMAX. A push does not
+  require QPJ to lie between the bounds. The macroblock QP is clamped, but the AQ offset is added
+  to the unclamped row QP, so with QPJ 10, QPMIN 20 and an offset of +6 the macroblock gets 20,
+  where a clamped row QP would give 26. From row 2 on, every row QP is clamped.
+* Adaptive quantization applies only with RC_ENABLE 1. With RC_ENABLE 0 every macroblock uses
+  QPJ whatever AQ_STRENGTH holds, as the section Quantization parameters states.
+* ``U`` is held in 64 bits. The rules hold it in 32 bits and state that it cannot overflow. That
+  holds while a frame carries fewer than 2^32 macroblock bits, which an 8K frame would exceed
+  only at an average above 33,000 bits per macroblock, although a 16-bit ``mb_bits_t`` count
+  would allow it.
+
 Test content
 ------------
 
@@ -256,8 +294,9 @@ chroma mode is exercised.
 Acceptance against ffmpeg
 -------------------------
 
-The unit test ``model_ffmpeg`` (``make test BUILD=build/model TESTS=model_ffmpeg``) runs every
-line of ``dv/tests/cases/model_ffmpeg.txt`` at QP 12, 22, 27, 37 and 51, with deblocking
+The ``default`` variant of the unit test ``model_ffmpeg``
+(``make test BUILD=build/model TESTS='^model_ffmpeg\.default'``) runs every plain line of
+``dv/tests/cases/model_ffmpeg.txt`` at QP 12, 22, 27, 37 and 51, with deblocking
 disabled and enabled. A line gives the content, the size, the number of frames, the slice size
 (0 for one slice per frame) and the chroma QP offset. The cases cover every content, sizes from
 16x16 to 1920x1080 including sizes that are not multiples of 16 (50x38 and 1928x8), slices of
@@ -307,3 +346,61 @@ QP  Normal   Exhaustive More bits  Loss (dB)
 === ======== ========== ========== =========
 
 The efficiency figures are printed for information and do not decide the result of the test.
+
+Rate-controlled runs
+~~~~~~~~~~~~~~~~~~~~
+
+The ``target`` variant (``make test TESTS='^model_ffmpeg\.target'``) runs the lines of the case
+file that start with ``target`` or ``qps``, all with deblocking disabled. A ``target`` line gives
+the content, the size, the number of frames, the slice size, QPJ, QPMIN, QPMAX and three
+targets, each in bits per macroblock or as ``qN``, the macroblock bits of the same frame coded
+at fixed QP ``N``. Each line runs at every target with AQ strength 0 and 4, on a source that
+repeats frame 0 of the content. A ``qps`` line gives the content, the size, the number of
+frames, the slice size and a seed, from which the script draws a QP file with values of 0, 51
+and random QPs.
+
+=================== =============================================================================
+Run                 Check
+=================== =============================================================================
+Both                ffmpeg decodes the stream to the reconstruction byte for byte and without
+                    error under ``-err_detect explode``
+Both                The slice QP in the bin trace equals the QP of the slice's first macroblock
+``target``          Every macroblock QP and row QP equals a second implementation of the rules
+                    in the script, computed from the traced activity and bits
+``target``          Every frame of the run has the same macroblock bits
+``qps``             Every macroblock QP equals the QP file
+All runs together   At least one nonzero ``mb_qp_delta``, one wrapped into -26 to 25, and one
+                    uncoded Intra 8x8 macroblock whose own QP differs from ``QP_pred``
+=================== =============================================================================
+
+The table that the script prints gives, for every run, the frame's macroblock bits against the
+target, the frame's bytes and the range of macroblock QPs. The cases cover ramps, noise, edges,
+mandelbrot, testsrc2 and smptebars, slices of one macroblock, of a few and of the whole frame,
+a QP range of 20 to 30 with QPJ below it, and targets that rate control cannot reach.
+
+Because nothing is carried from one frame to the next, every frame of a run of identical frames
+is coded the same way. The accuracy of the buffer model on steady content is therefore the error
+of one frame. The ``qN`` lines measure it at 320x368 (23 macroblock rows) from QPJ 26, with the
+three targets taken from fixed QP 22, 32 and 42. The last run of
+``make test TESTS='^model_ffmpeg\.target'`` gave, as macroblock bits against the target:
+
+=========== ======================== ========================
+Content     AQ 0, mean and worst     AQ 4, mean and worst
+=========== ======================== ========================
+hramp       4.4%, +12.4%             4.4%, +12.4%
+vramp       3.5%, +6.8%              2.3%, +3.9%
+uniform     4.6%, +13.6%             4.0%, +11.8%
+gaussian    9.1%, +26.8%             8.7%, +25.8%
+edges       11.7%, +21.3%            9.9%, +22.8%
+mandelbrot  66.6%, +166.5%           46.0%, +109.2%
+testsrc2    25.0%, +68.0%            16.9%, +43.0%
+smptebars   99.4%, +136.3%           70.2%, +85.5%
+All         28.0%, +166.5%           20.3%, +109.2%
+=========== ======================== ========================
+
+The mean is that of the absolute errors. Content of even texture lands within about 27% of the
+target. Content whose detail is concentrated in part of the frame overshoots, because each row
+projects the bits of the row two above it over the rest of the frame and moves at most 3 QP per
+two rows. smptebars changes little in size between QP 22 and 42, so its targets are out of
+reach from QPJ 26. These figures are printed for information and do not decide the result of
+the test.

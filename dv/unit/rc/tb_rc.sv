@@ -315,12 +315,16 @@ module tb_rc;
           }] = int'(out_mb.qp);
           if (out_mb != expect_of(accepted[fd_next])) begin
             fail($sformatf(
-                 "fd descriptor %0d (frame %0d macroblock %0d) differs: qp %0d, expected %0d",
+                 "fd descriptor %0d (frame %0d macroblock %0d) differs: qp %0d, expected %0d, descriptor %h, expected %h",
                  fd_next,
                  accepted[fd_next].frame,
                  accepted[fd_next].mb.pos.mb_addr,
                  out_mb.qp,
-                 accepted[fd_next].qp
+                 accepted[fd_next].qp,
+                 out_mb,
+                 expect_of(
+                     accepted[fd_next]
+                 )
                  ));
           end
         end
