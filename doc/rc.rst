@@ -79,27 +79,53 @@ The FIFO wrapper adds its own checks on its count and its output.
 Verification
 ------------
 
-``dv/unit/rc`` sends random ``cd_mb_t`` values under random job QPs (0, 25, 38 and 51), with
-random gaps at the input and random ready on both loops, through a clock gate enabled by the
-unit's ``o_busy`` and from random register contents. Each loop checks each descriptor it takes
-against the expected ``loop_mb_t`` in order, and the testbench checks that the two loops do not
-drift more than one descriptor apart and that both see the same head.
+``dv/unit/rc`` sends whole frames of ``cd_mb_t`` through the unit, each on the next job slot
+with its own random job: fixed QP or rate control, random QPJ, QPMIN and QPMAX (including
+QPMIN equal to QPMAX and QPJ outside the bounds), a random target (including 0 and 2^32 - 1)
+and AQ strength 0 to 7. Frames are 1 to 8 macroblocks wide and 1 to 8 rows high, or 1 to 2 wide
+and 8 to 24 high. Positions, flags and slices are consistent within a frame, the activity is
+random over its whole range, and the other fields are random. Every macroblock gets a random bit
+count of 0 to 65,535. A slot takes a new frame only once every bit count of its previous frame
+has been delivered.
+
+The expected QP of every macroblock comes from the reference model's rate-control functions
+(``dv/model/rc.c``, compiled into the test through DPI-C), which see each frame's bits in order
+and without any timing. The bit count of a macroblock is delivered on ``i_bits`` only after both
+loops have taken it, in coding order, with random gaps and with pauses of 20 to 300 cycles. The
+clock is gated by ``o_busy`` and starts from random register contents. Each loop checks each
+descriptor it takes against the expected ``loop_mb_t`` in order, and the testbench checks that
+the two loops do not drift more than one descriptor apart and that both see the same head.
 
 =================================== ============================================================
 Phase                               Setting
 =================================== ============================================================
-Random                              30% stalls at the input and on both loops
+Random                              30% stalls at the input, on both loops and on the bits
 ``alr_fd`` slow                     90% stalls on ``alr_fd``, 5% on ``alr_chroma``
 ``alr_chroma`` slow                 5% on ``alr_fd``, 90% on ``alr_chroma``
-Flush, then random                  50%, 20% and 60% stalls
-Reset, then random                  no input stalls, 50% on both loops
-Stream                              no stalls: 200 descriptors in 200 cycles
-Random                              40% stalls to the end of 3,000 descriptors
+Flush, then random                  50%, 20% and 60% stalls, 70% on the bits
+Reset, then random                  no input stalls, 50% on both loops, 90% on the bits
+Stream                              no stalls, 200 descriptors of fixed-QP frames in at most
+                                    205 cycles
+Timing                              8 frames with bits on time and no stalls, then the same
+                                    frames, jobs and bits with heavy stalls and late bits
+Random                              40% stalls to the end of 6,000 descriptors
 =================================== ============================================================
 
-All 3,000 descriptors sent were checked on both loops, except the 3 that the flush and the
-reset dropped. Reset is released in a cycle in which a descriptor is offered, and the testbench checks that
-it is taken.
+The timing phase compares the QPs of the two runs with each other, macroblock by macroblock, so
+a row QP that depends on when the bits arrive fails even where it matches the model. A flush or
+reset drops the frame being sent and the bits still to come. Reset is released in a cycle in
+which the first macroblock of a frame is offered, and the testbench checks that it is taken.
+
+============= ================================ =================================================
+Variant       Frames                           Extra checks
+============= ================================ =================================================
+``fixed``     RC_ENABLE 0 only                 none
+``target``    75% with RC_ENABLE 1             ``o_busy`` is high whenever ``i_bits_valid`` is
+                                               high, and the cycles for 200 descriptors of
+                                               rate-controlled frames without stalls are printed
+============= ================================ =================================================
+
+The ``target`` variant is listed in ``dv/known_failures.txt`` until rate control is built.
 
 Later work
 ----------
