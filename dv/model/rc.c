@@ -1,5 +1,4 @@
 #include <stdlib.h>
-#include <string.h>
 
 #include "rc.h"
 
@@ -7,7 +6,7 @@ static int clip3(int low, int high, int value) {
   return value < low ? low : value > high ? high : value;
 }
 
-/* log2 in eighths: msb position and the three bits below it */
+/* log2 in eighths */
 int rc_log2(uint64_t x) {
   int p = 63;
 
