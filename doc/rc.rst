@@ -119,7 +119,7 @@ which the first macroblock of a frame is offered, and the testbench checks that 
 ============= ================================ =================================================
 Variant       Frames                           Extra checks
 ============= ================================ =================================================
-``fixed``     RC_ENABLE 0 only                 none
+``default``   RC_ENABLE 0 only                 none
 ``target``    75% with RC_ENABLE 1             ``o_busy`` is high whenever ``i_bits_valid`` is
                                                high, and the cycles for 200 descriptors of
                                                rate-controlled frames without stalls are printed
