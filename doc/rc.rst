@@ -1,11 +1,13 @@
 Rate control
 ============
 
-``alr_rc`` gives each macroblock its QP and passes it on to the two reconstruction loops. In
-this build the QP is fixed: every macroblock gets the ``qp`` of its job, and ``reduced`` is 0.
-The unit turns each ``cd_mb_t`` from ``alr_cd`` into a ``loop_mb_t`` and offers it to
-``alr_fd`` and ``alr_chroma`` on one data bus with two valid/ready pairs. It runs on its own
-gated clock, enabled by ``o_busy``.
+``alr_rc`` gives each macroblock its QP and passes it on to the two reconstruction loops. A job
+with RC_ENABLE 0 codes every macroblock at the job's ``qp``. A job with RC_ENABLE 1 codes row
+``r`` at a row QP from a buffer model on the exact bit counts of rows 0 to ``r - 2``, and adds an
+activity offset per macroblock, as the encoding rules specify under Rate control. The unit turns
+each ``cd_mb_t`` from ``alr_cd`` into a ``loop_mb_t`` with ``reduced`` at 0, and offers it to
+``alr_fd`` and ``alr_chroma`` on one data bus with two valid/ready pairs. It runs on its own gated
+clock, enabled by ``o_busy``, and holds no state from one frame to the next.
 
 Ports
 -----
@@ -13,8 +15,9 @@ Ports
 ======================= ==== ===============================================================
 Port                    Dir  Description
 ======================= ==== ===============================================================
-``i_jobs``              in   Job parameters, ``qp`` of the job named by the macroblock
-``i_mb_valid``,         in   Coarse decision of one macroblock
+``i_jobs``              in   Job parameters, read by the job slot of each macroblock and
+                             of each bit count
+``i_mb_valid``,         in   Coarse decision of one macroblock, including ``activity``
 ``i_mb``
 ``o_mb_ready``          out  The macroblock is taken in this cycle
 ``o_mb``                out  ``loop_mb_t`` at the head of the queue, shared by both loops
@@ -22,43 +25,109 @@ Port                    Dir  Description
 ``i_fd_ready``          in   ``alr_fd`` takes the head in this cycle
 ``o_chroma_valid``      out  The head is offered to ``alr_chroma``
 ``i_chroma_ready``      in   ``alr_chroma`` takes the head in this cycle
-``i_bits_valid``,       in   Bits of one macroblock from ``alr_cabac``, not used in this build
-``i_bits``
-``i_flush``             in   Drop all macroblocks and return to idle
-``o_idle``              out  The queue is empty
-``o_busy``              out  Clock enable, high when the queue holds a macroblock or
-                             ``i_mb_valid`` is high
+``i_bits_valid``,       in   Bits of one macroblock (``mb_bits_t``) from ``alr_cabac``, one per
+``i_bits``                   macroblock in coding order. There is no ready, and every count is
+                             taken in the cycle it is offered.
+``i_flush``             in   Drop all macroblocks and counts and return to idle
+``o_idle``              out  No macroblock, row count or row QP computation is held
+``o_busy``              out  Clock enable, see Clock enable
 ======================= ==== ===============================================================
+
+Macroblock path
+---------------
+
+A macroblock passes two registered stages and then the fork queue. The path takes one
+macroblock per cycle while nothing waits.
+
+============ ==================================================================================
+Stage        Work
+============ ==================================================================================
+Input        ``la = L(activity)`` and ``la - (avg >> 3)`` into ``one_diff_r``. The running
+             average ``avg_r`` is updated for jobs with RC_ENABLE 1, and it restarts at
+             ``la << 3`` on macroblock address 0.
+One          Offset ``Clip3(-6, 6, (s * one_diff_r + 8) >> 4)`` into ``two_offset_r``
+Two          QP, then a push into the fork queue
+============ ==================================================================================
+
+In stage two the QP is the job's ``qp`` for RC_ENABLE 0. For RC_ENABLE 1 it is
+``Clip3(QPMIN, QPMAX, QPR(r) + offset)``, where ``QPR(r)`` is the job's ``qp`` on rows 0 and 1
+and otherwise the row QP register of the row's parity. A macroblock of row 2 or later waits in
+stage two until its row QP has been computed, that is until ``mb_y < next_row_r``.
+
+Row QP
+------
+
+The bit counts arrive in coding order. For a job with RC_ENABLE 1, ``alr_rc`` counts the column
+and row of each count itself (address 0 restarts both) and keeps the sum of the current row and
+of the frame. At the end of row ``y`` with ``y + 2 < height_mbs`` the two sums are pushed into a
+two-entry queue. Later rows are never needed.
+
+The row QP engine works on the frame of the last macroblock that left stage two. The first
+macroblock of each frame restarts it, with ``next_row_r`` at 2 and both row QP registers at the
+job's ``qp``. Whenever the sums queue holds an entry and ``next_row_r`` is below ``height_mbs``,
+the engine takes the entry and computes ``QPR(next_row_r)`` in four cycles:
+
+===== =======================================================================================
+Cycle Registers
+===== =======================================================================================
+s1    ``b`` (row ``r - 2``), ``T - U``, ``N = height_mbs - r + 1``, ``U >= T``, ``b == 0``
+s2    ``b * N`` (41 bits, a 32 x 9 multiply with the cycle to itself) and ``L(T - U)``
+s3    ``L(b * N)``
+s4    ``dq``
+===== =======================================================================================
+
+In the cycle after s4, ``Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)`` replaces ``QPR(r - 2)`` in the
+register of the row's parity, and ``next_row_r`` advances. ``L`` normalizes its operand in six
+shift steps of 32, 16, 8, 4, 2 and 1 bits, so the leading one and the three bits below it come
+from a fixed position. No step divides.
+
+The engine computes row ``r`` only after the counts of row ``r - 2`` are complete, and those
+arrive only after every macroblock of row ``r - 2`` has left ``alr_rc``. The register that row
+``r`` overwrites is therefore no longer read, and at most two row entries wait in the sums
+queue. Because each row QP depends only on bit counts and on the job, the QP of a macroblock
+does not depend on when its counts arrive. In frames one or a few macroblocks wide, stage two
+waits for the counts of the row two above, which then bounds the macroblock rate.
+
+======================= =======================================================================
+Register                Meaning
+======================= =======================================================================
+``avg_r``               Running activity average, 11 bits, in 64ths of a power of two
+``col_r``, ``row_r``    Position of the next bit count in its frame
+``row_sum_r``           Bits of the current row, 32 bits
+``total_r``             Bits of the frame so far, 32 bits
+``active_r``            The engine's frame has RC_ENABLE 1
+``frame_job_r``         Job slot of the engine's frame
+``next_row_r``          Row whose QP is computed next
+``row_qp_r``            Row QP of the last even and the last odd row computed
+``fd_taken_r``          ``alr_fd`` has taken the head of the fork queue
+``chroma_taken_r``      ``alr_chroma`` has taken the head of the fork queue
+======================= =======================================================================
 
 Fork
 ----
 
-The QP is looked up from the job when a macroblock enters a two-entry ``alr_fifo``. The head of
-the queue drives ``o_mb`` and is offered to both loops. Each loop takes it once. A taken flag
-per loop, set by its handshake, withdraws that loop's valid, and the head leaves the queue in
-the cycle in which the second loop takes it. The flags then clear for the next head.
+The head of the two-entry fork queue drives ``o_mb`` and is offered to both loops. Each loop
+takes it once. A taken flag per loop, set by its handshake, withdraws that loop's valid, and the
+head leaves the queue in the cycle in which the second loop takes it. The flags then clear for
+the next head. Because the data bus is shared, a loop can be at most one macroblock ahead of the
+other. With both loops ready the unit passes one macroblock per cycle.
 
-========================== ===================================================================
-Register                   Meaning
-========================== ===================================================================
-``fd_taken_r``             ``alr_fd`` has taken the head
-``chroma_taken_r``         ``alr_chroma`` has taken the head
-========================== ===================================================================
+Clock enable
+------------
 
-Because the data bus is shared, a loop can be at most one macroblock ahead of the other. The
-second entry of the queue takes the next macroblock from ``alr_cd`` while the head waits for
-the slower loop, and ``alr_cd`` is stalled only when both entries are full. With both loops
-ready the unit passes one macroblock per cycle.
-
-The bit counts from ``alr_cabac`` are not used until rate control is built. The lint waiver
-for ``i_bits_valid`` and ``i_bits`` carries that reason.
+``o_busy`` is high in a cycle in which a register will change: a macroblock is taken, moves from
+stage one to two or into the fork queue, a loop takes the head, a bit count of a job with
+RC_ENABLE 1 arrives, a row sum is pushed, or the row QP engine starts or runs. A macroblock that
+waits for its row QP, and a head that waits for the loops, keep the clock off. Datapath
+registers load only with the handshake or stage valid that brings their operands.
 
 Abort and reset
 ---------------
 
-``i_flush`` and reset empty the queue and clear both taken flags. A macroblock that only one
-loop has taken is dropped with the rest. ``o_mb_ready``, ``o_fd_valid`` and ``o_chroma_valid``
-are low while ``i_rst_n`` is low, and ``o_mb_ready`` is also low during a flush.
+``i_flush`` and reset empty both stages and both queues, stop the row QP engine and clear the
+taken flags and the count position. A macroblock that only one loop has taken is dropped with
+the rest. ``o_mb_ready``, ``o_fd_valid`` and ``o_chroma_valid`` are low while ``i_rst_n`` is low,
+and ``o_mb_ready`` is also low during a flush.
 
 Assertions
 ----------
@@ -71,7 +140,12 @@ Assertion                  Checks
 ``a_chroma_stable``
 ``a_held_until_both``      After one loop has taken the head, it stays until the other takes it
 ``a_taken_not_both``       The head does not stay after both loops have taken it
-``a_fixed_qp``             The QP is at most 51 and ``reduced`` is 0
+``a_qp_range``             The QP is at most 51 and ``reduced`` is 0
+``a_fixed_qp``             With RC_ENABLE 0 the QP is the job's ``qp``
+``a_target_qp``            With RC_ENABLE 1 the QP lies within QPMIN and QPMAX
+``a_sums_room``            A row sum never meets a full sums queue
+``a_row_slot_live``        The engine never overwrites the row QP of a row still in stage two
+``a_frame_start_idle``     A frame starts with no computation and no row sum pending
 ========================== ===================================================================
 
 The FIFO wrapper adds its own checks on its count and its output.
@@ -79,11 +153,11 @@ The FIFO wrapper adds its own checks on its count and its output.
 Verification
 ------------
 
-``dv/unit/rc`` sends random ``cd_mb_t`` values under random job QPs (0, 25, 38 and 51), with
-random gaps at the input and random ready on both loops, through a clock gate enabled by the
-unit's ``o_busy`` and from random register contents. Each loop checks each descriptor it takes
-against the expected ``loop_mb_t`` in order, and the testbench checks that the two loops do not
-drift more than one descriptor apart and that both see the same head.
+``dv/unit/rc`` sends random ``cd_mb_t`` values under random job QPs (0, 25, 38 and 51) with
+RC_ENABLE 0, with random gaps at the input and random ready on both loops, through a clock gate
+enabled by the unit's ``o_busy`` and from random register contents. Each loop checks each
+descriptor it takes against the expected ``loop_mb_t`` in order, and the testbench checks that
+the two loops do not drift more than one descriptor apart and that both see the same head.
 
 =================================== ============================================================
 Phase                               Setting
@@ -98,21 +172,17 @@ Random                              40% stalls to the end of 3,000 descriptors
 =================================== ============================================================
 
 All 3,000 descriptors sent were checked on both loops, except the 3 that the flush and the
-reset dropped. Reset is released in a cycle in which a descriptor is offered, and the testbench checks that
-it is taken.
+reset dropped. Reset is released in a cycle in which a descriptor is offered, and the testbench
+checks that it is taken.
+
+Target mode is checked at the top level against the reference model, whose rate control
+implements the encoding rules. The unit testbench does not yet cover RC_ENABLE 1.
 
 Later work
 ----------
 
-Rate control itself comes later, specified in the encoding rules when it is built:
-
-- the frame target in bits and a per-row QP from a buffer model on that target, using the exact
-  bit count through the end of row ``r - 2`` for row ``r``;
-- an activity-adaptive offset per macroblock from the ``activity`` of ``alr_cd``, without a
-  divider, bounded by the job's minimum and maximum QP;
-- the hard byte cap, which codes the rest of a frame at QP 51 as Intra 16x16 DC with zero
-  residual (``reduced`` set) once the bytes written plus the reserve would exceed it, with the
-  bit count of macroblock ``n - D`` used for macroblock ``n``;
-- an assertion that the unit never waits for a bit count in steady state.
-
-Only the QP source changes. The fork and its ports stay as they are.
+The hard byte cap is not built. It will code the rest of a frame at QP 51 as Intra 16x16 DC with
+zero residual (``reduced`` set) once the bytes written plus a reserve would exceed the cap,
+using the bit count of macroblock ``n - D`` for macroblock ``n``, together with an assertion that
+the unit never waits for a count in steady state. Until then a nonzero BYTE_CAP is refused at
+push.

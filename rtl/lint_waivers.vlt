@@ -3,5 +3,3 @@
 lint_off -rule LATCH -file "*/alr_clk_gate.sv"
 // package constants are shared by every unit and each build uses a subset
 lint_off -rule UNUSEDPARAM -file "*/alr_pkg.sv"
-// rate control consumes the bit counts once built
-lint_off -rule UNUSEDSIGNAL -file "*/alr_rc.sv" -match "*'i_bits*"
