@@ -8,7 +8,8 @@ channel, up to four entries per transfer. Bypass bins (the exp-Golomb suffixes o
 ``coeff_abs_level_minus1`` and the coefficient signs) leave on the bypass channel, up to eight
 per transfer. Binarization and context selection follow the rules of the encoding
 specification (section Syntax) and of the standard (clauses 9.3.2 and 9.3.3.1). The unit runs
-on its own gated clock, enabled by ``o_busy``, and has no parameters.
+on its own gated clock, enabled by ``o_busy``. Its one parameter, ``MAX_WIDTH`` (1920 to 7680,
+default 7680), sizes the top-row RAM and takes the value of the top level's parameter.
 
 A macroblock is split into steps: the slice start where there is one, the header, one step per
 residual block, and the end. Every stage moves one step per cycle except the generator, which
@@ -152,7 +153,7 @@ Field             Bits   Meaning
 
 The left record of the previous macroblock is kept in flops and is read only when ``avail_a``
 is set. The bottom records of a macroblock row are kept in a single-port RAM
-(``alr_ram_sp``, 480 words of 17 bits, for ``MAX_WIDTH_LIMIT``), written by END and read by
+(``alr_ram_sp``, ``MAX_WIDTH / 16`` words of 17 bits), written by END and read by
 HEADER and used only when ``avail_b`` is set. A HEADER that follows an END in stage b waits one
 cycle, so that a frame one macroblock wide reads the word the END has just written.
 
@@ -316,5 +317,4 @@ Limits
 ------
 
 No case has an ``mb_qp_delta`` other than 0, because the reference model codes every
-macroblock of a job at the job's QP. The top-row RAM is sized for ``MAX_WIDTH_LIMIT`` because
-the unit has no ``MAX_WIDTH`` parameter.
+macroblock of a job at the job's QP.

@@ -1,7 +1,9 @@
 module alr_se
   import alr_pkg::*;
   import alr_se_pkg::*;
-(
+#(
+    parameter int unsigned MAX_WIDTH = 7680
+) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_flush,
@@ -145,7 +147,9 @@ module alr_se
       .o_idle       (seq_idle)
   );
 
-  alr_se_read u_read (
+  alr_se_read #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_read (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
@@ -270,6 +274,11 @@ module alr_se
                && !gen_busy && !reg_busy && !byp_busy;
 
 `ifndef SYNTHESIS
+  a_width_range :
+  assert property (@(posedge i_clk) 1'b1 |-> (MAX_WIDTH >= 1920) && (MAX_WIDTH <= MAX_WIDTH_LIMIT)
+    && (MAX_WIDTH % LINE_BYTES == 0))
+  else $error("MAX_WIDTH %0d outside 1920 to %0d", MAX_WIDTH, MAX_WIDTH_LIMIT);
+
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_idle |-> !o_reg_valid && !o_byp_valid)

@@ -39,9 +39,6 @@ package alr_se_pkg;
   localparam int unsigned INFO_DEPTH = 4;
   localparam int unsigned INFO_PTR_W = 2;
 
-  // top-row syntax line
-  localparam int unsigned TOP_COLUMNS = MAX_WIDTH_LIMIT / 16;
-
   // context indices of the macroblock layer
   localparam logic [CTX_W-1:0] CTX_MB_TYPE = 9'd3;
   localparam logic [CTX_W-1:0] CTX_MB_TYPE_LUMA = 9'd6;

@@ -1,7 +1,10 @@
 module alr_se_read
   import alr_pkg::*;
   import alr_se_pkg::*;
-(
+#(
+    parameter  int unsigned MAX_WIDTH   = 7680,
+    localparam int unsigned TOP_COLUMNS = MAX_WIDTH / LINE_BYTES
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
