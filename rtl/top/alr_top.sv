@@ -445,7 +445,9 @@ module alr_top
     .o_info            (chroma_info)
   );
 
-  alr_se u_se (
+  alr_se #(
+    .MAX_WIDTH(MAX_WIDTH)
+  ) u_se (
     .i_clk                (gated_clk[UNIT_SE]),
     .i_rst_n              (i_rst_n),
     .i_flush              (flush),
