@@ -84,8 +84,8 @@ Register port
 The register port is an APB4 completer with 32-bit data and a 12-bit byte address. Every
 transfer has a setup phase and at least one access phase. ``o_pready`` is high in the first
 access cycle of every transfer except a write to JOB_PUSH, which has exactly one wait state
-while the job is checked and its macroblock count is computed. The port therefore completes
-one transfer every two cycles, and a push takes three.
+while the job is checked and its macroblock and slice counts are computed. The port therefore
+completes one transfer every two cycles, and a push takes three.
 
 A read returns the register contents of the cycle in which ``o_pready`` is high. A write takes
 effect at the clock edge that ends that cycle, so a read that follows a write returns the new
@@ -307,11 +307,47 @@ The push is refused with ERROR.PUSH_INVALID when any of these holds:
 * QP is above 51,
 * RC_ENABLE is 1 and QP_MAX is above 51 or QP_MIN is above QP_MAX,
 * BYTE_CAP is not 0,
+* the job has more slices than LEVEL_IDC allows (see `Slices per picture`_),
 * an abort is in progress.
 
 A nonzero BYTE_CAP is refused because the byte cap, and the floor that a push must check for
-it, come with rate control, which is not yet built. A push while four jobs are allocated is
-refused with ERROR.PUSH_FULL.
+it, are not yet built. A push while four jobs are allocated is refused with ERROR.PUSH_FULL.
+
+Slices per picture
+~~~~~~~~~~~~~~~~~~
+
+The standard bounds the slices of a picture in High profile through the level's MaxMBPS
+(Table A-1) and SliceRate (Table A-4). The bound depends on the removal times of the pictures,
+which the block does not know, so the check assumes the shortest interval between pictures that
+the level allows for the frame size (clause A.3.1, item a). At that interval the bound of clause
+A.3.3 becomes the rule checked at push::
+
+    slices * SliceRate <= Max(frame_mbs, MaxMBPS / 172)
+
+``slices`` is ``ceil(frame_mbs / SLICE_MBS)``, ``frame_mbs`` the job's macroblock count, and the
+division by 172 is exact (not rounded). A frame that the host sends at a lower rate than the
+level allows could legally have more slices, and such a job is refused all the same. LEVEL_IDC
+values without a SliceRate (levels 1 to 2.2) and values that name no level set no limit.
+
+=========== ============ ==========
+level_idc   MaxMBPS      SliceRate
+=========== ============ ==========
+30          40,500       22
+31          108,000      60
+32          216,000      60
+40          245,760      60
+41          245,760      24
+42          522,240      24
+50          589,824      24
+51          983,040      24
+52          2,073,600    24
+60          4,177,920    24
+61          8,355,840    24
+62          16,711,680   24
+=========== ============ ==========
+
+For example, a 1920x1080 job (8,160 macroblocks) at level 4.1 is accepted with SLICE_MBS 24
+(340 slices) and refused with 23 (355 slices).
 
 An accepted job holds the shadow fields as they were at the push, together with the values in
 the table below. The queue passes the entry to every unit, which reads it by job slot.

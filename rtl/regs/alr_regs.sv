@@ -44,6 +44,10 @@ module alr_regs
 );
 
   localparam int unsigned PRODUCT_W = MB_X_W + MB_Y_W;
+  localparam int unsigned CAP_PROD_W = SLICE_CAP_W + SLICE_MBS_W;
+  localparam int unsigned RECIP_PROD_W = PRODUCT_W + SLICE_RECIP_W;
+  localparam int unsigned QUOTIENT_W = RECIP_PROD_W - SLICE_RECIP_SHIFT;
+  localparam int unsigned QUOT_PROD_W = QUOTIENT_W + SLICE_MBS_W;
   localparam int unsigned MB_SHIFT = 4;
   localparam logic [DIM_W:0] MB_ROUND = (DIM_W + 1)'((1 << MB_SHIFT) - 1);
 
@@ -100,6 +104,17 @@ module alr_regs
   logic          [     MB_X_W-1:0] width_mbs_r;
   logic          [     MB_Y_W-1:0] height_mbs_r;
   logic          [  PRODUCT_W-1:0] frame_mbs_r;
+
+  // slice count check
+  logic          [     MB_X_W-1:0] size_width_mbs_r;
+  logic          [     MB_Y_W-1:0] size_height_mbs_r;
+  logic          [  PRODUCT_W-1:0] size_mbs_r;
+  slice_limit_t                    slice_limit_r;
+  logic          [ QUOTIENT_W-1:0] quotient_r;
+  logic          [ CAP_PROD_W-1:0] rate_slices_r;
+  logic          [QUOT_PROD_W-1:0] quotient_slices_r;
+  logic                            rate_ok_r;
+  logic                            slices_bad;
   logic                            idr_pic_id_r;
   logic                            push_attempt;
   logic                            push_invalid;
@@ -256,6 +271,33 @@ module alr_regs
   assign width_round  = {1'b0, size_r.width} + MB_ROUND;
   assign height_round = {1'b0, size_r.height} + MB_ROUND;
 
+  // the frame size in macroblocks follows SIZE, so a push that directly follows a SIZE write
+  // already finds it registered
+  always_ff @(posedge i_clk) begin
+    if (setup && i_pwrite && (sel_nxt == SEL_SIZE)) begin
+      size_width_mbs_r  <= MB_X_W'(({1'b0, i_pwdata[DIM_W-1:0]} + MB_ROUND) >> MB_SHIFT);
+      size_height_mbs_r <= MB_Y_W'(({1'b0, i_pwdata[16+DIM_W-1:16]} + MB_ROUND) >> MB_SHIFT);
+    end
+  end
+
+  // slice count against the level, a multiply per phase: the count of slices that fit the
+  // frame term in the setup phase, its product with SLICE_MBS in the wait state, and the
+  // compare when the push completes
+  always_ff @(posedge i_clk) begin
+    if (setup && i_pwrite && (sel_nxt == SEL_JOB_PUSH)) begin
+      quotient_r <= QUOTIENT_W'((RECIP_PROD_W'(size_mbs_r) * RECIP_PROD_W'(slice_limit_r.recip))
+          >> SLICE_RECIP_SHIFT);
+      rate_slices_r <= CAP_PROD_W'(slice_limit_r.rate_cap) * CAP_PROD_W'(slice_mbs_r);
+    end
+    if (first_wait && (sel_r == SEL_JOB_PUSH)) begin
+      quotient_slices_r <= QUOT_PROD_W'(quotient_r) * QUOT_PROD_W'(slice_mbs_r);
+      rate_ok_r         <= CAP_PROD_W'(size_mbs_r) <= rate_slices_r;
+    end
+  end
+
+  assign slices_bad = slice_limit_r.limited && !rate_ok_r
+      && (QUOT_PROD_W'(size_mbs_r) > quotient_slices_r);
+
   // push pipeline
   // checks and macroblock counts are registered in the setup phase and the product in the
   // wait state, which gives the multiplier a cycle of its own
@@ -297,7 +339,7 @@ module alr_regs
 
   // access phase
   assign complete     = i_psel && i_penable && pready_r;
-  assign push_invalid = job_bad_r || flush;
+  assign push_invalid = job_bad_r || slices_bad || flush;
   assign push_full    = (32'(queue_count) == JOB_SLOTS);
   assign ring_config  = (queue_count != '0) || flush;
 
@@ -386,6 +428,8 @@ module alr_regs
       luma_stride_r   <= '0;
       chroma_stride_r <= '0;
       size_r          <= '0;
+      size_mbs_r      <= '0;
+      slice_limit_r   <= slice_limit(LEVEL_IDC_RESET);
       slice_mbs_r     <= '0;
       qp_r            <= '{qp: QP_RESET, qp_max: QP_MAX_RESET, default: '0};
       target_bits_r   <= '0;
@@ -401,7 +445,10 @@ module alr_regs
         unique case (sel_r)
           SEL_CLK_FORCE:     clk_force_r <= i_pwdata[UNIT_COUNT-1:0];
           SEL_IRQ_ENABLE:    irq_enable_r <= i_pwdata[IRQ_W-1:0];
-          SEL_LEVEL_IDC:     level_idc_r <= i_pwdata[7:0];
+          SEL_LEVEL_IDC: begin
+            level_idc_r   <= i_pwdata[7:0];
+            slice_limit_r <= slice_limit(i_pwdata[7:0]);
+          end
           SEL_RING_BASE: begin
             ring_base_r  <= i_pwdata;
             ring_rdptr_r <= '0;
@@ -418,6 +465,7 @@ module alr_regs
           SEL_SIZE: begin
             size_r.width  <= i_pwdata[DIM_W-1:0];
             size_r.height <= i_pwdata[16+:DIM_W];
+            size_mbs_r    <= PRODUCT_W'(size_width_mbs_r) * PRODUCT_W'(size_height_mbs_r);
           end
           SEL_SLICE_MBS:     slice_mbs_r <= i_pwdata[SLICE_MBS_W-1:0];
           SEL_QP: begin
@@ -580,7 +628,7 @@ module alr_regs
   else $error("ring read pointer %0d beyond ring size %0d", ring_rdptr_r, ring_size_r);
 
   a_push_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_commit |-> !job_bad_r && !flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_commit |-> !job_bad_r && !slices_bad && !flush)
   else $error("invalid job queued");
 `endif
 

@@ -142,4 +142,38 @@ package alr_regs_pkg;
   localparam int signed CHROMA_QP_OFFSET_MIN = -12;
   localparam int signed CHROMA_QP_OFFSET_MAX = 12;
 
+  // slices per picture at the fastest frame rate a level allows (annex a, tables a-1 and a-4)
+  localparam int unsigned SLICE_RECIP_W = 19;
+  localparam int unsigned SLICE_RECIP_SHIFT = 23;
+  localparam int unsigned SLICE_CAP_W = 12;
+
+  typedef struct packed {
+    logic                     limited;
+    logic [SLICE_RECIP_W-1:0] recip;
+    logic [SLICE_CAP_W-1:0]   rate_cap;
+  } slice_limit_t;
+
+  // recip is 2^23 / SliceRate rounded up, exact for every 17-bit macroblock count, and rate_cap
+  // is MaxMBPS / (172 * SliceRate) rounded down
+  function automatic slice_limit_t slice_limit(input logic [7:0] level_idc);
+    slice_limit_t limit;
+    limit = '{limited: 1'b1, recip: 19'd349526, rate_cap: '0};
+    case (level_idc)
+      8'd30:   limit = '{limited: 1'b1, recip: 19'd381301, rate_cap: 12'd10};
+      8'd31:   limit = '{limited: 1'b1, recip: 19'd139811, rate_cap: 12'd10};
+      8'd32:   limit = '{limited: 1'b1, recip: 19'd139811, rate_cap: 12'd20};
+      8'd40:   limit = '{limited: 1'b1, recip: 19'd139811, rate_cap: 12'd23};
+      8'd41:   limit.rate_cap = 12'd59;
+      8'd42:   limit.rate_cap = 12'd126;
+      8'd50:   limit.rate_cap = 12'd142;
+      8'd51:   limit.rate_cap = 12'd238;
+      8'd52:   limit.rate_cap = 12'd502;
+      8'd60:   limit.rate_cap = 12'd1012;
+      8'd61:   limit.rate_cap = 12'd2024;
+      8'd62:   limit.rate_cap = 12'd4048;
+      default: limit = '0;
+    endcase
+    return limit;
+  endfunction
+
 endpackage

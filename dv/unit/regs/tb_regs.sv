@@ -883,6 +883,61 @@ module tb_regs;
     end
   endtask
 
+  typedef struct {
+    int    level;
+    int    width;
+    int    height;
+    int    slice_mbs;
+    bit    refused;
+    string what;
+  } slice_case_t;
+
+  // slice counts at and one beyond the level's limit
+  task automatic test_slice_limit();
+    slice_case_t cases[$];
+    job_regs_t   job;
+
+    $display("step: slice limit");
+    cases = '{
+        '{40, 1920, 1088, 60, 0, "level 4, 136 slices of 60"},
+        '{40, 1920, 1088, 59, 1, "level 4, 139 slices"},
+        '{41, 1920, 1088, 24, 0, "level 4.1, 340 slices of 24"},
+        '{41, 1920, 1088, 23, 1, "level 4.1, 355 slices"},
+        '{30, 1920, 1088, 23, 0, "level 3, 355 slices"},
+        '{30, 1920, 1088, 22, 1, "level 3, 371 slices"},
+        '{30, 64, 64, 2, 0, "level 3, 8 slices under the rate term"},
+        '{30, 64, 64, 1, 1, "level 3, 16 slices over the rate term"},
+        '{31, 320, 240, 30, 0, "level 3.1, 10 slices"},
+        '{31, 320, 240, 29, 1, "level 3.1, 11 slices"},
+        '{62, 1920, 1088, 3, 0, "level 6.2, 2720 slices"},
+        '{62, 1920, 1088, 2, 1, "level 6.2, 4080 slices"},
+        '{62, 1920, 1080, 1, 1, "level 6.2, one macroblock per slice"},
+        '{22, 1920, 1088, 1, 0, "level 2.2 sets no limit"},
+        '{0, 1920, 1088, 1, 0, "level_idc 0 is not a level"},
+        '{51, 1920, 1080, 25, 0, "level 5.1, 327 slices"}
+    };
+    if (MAX_WIDTH >= 7680) begin
+      cases.push_back('{51, 7680, 4320, 24, 0, "level 5.1, 7680x4320, 5400 slices"});
+      cases.push_back('{51, 7680, 4320, 23, 1, "level 5.1, 7680x4320, 5635 slices"});
+      cases.push_back('{62, 7680, 4320, 25, 0, "level 6.2, 7680x4320, 5184 slices"});
+      cases.push_back('{62, 7680, 4320, 8, 1, "level 6.2, 7680x4320, 16200 slices"});
+    end
+    foreach (cases[index]) begin
+      reset_dut();
+      write_reg(ADDR_LEVEL_IDC, cases[index].level);
+      job               = baseline_job();
+      job.width         = cases[index].width;
+      job.height        = cases[index].height;
+      job.luma_stride   = (cases[index].width + 15) / 16 * 16;
+      job.chroma_stride = job.luma_stride;
+      job.slice_mbs     = cases[index].slice_mbs;
+      write_job(job);
+      push(cases[index].refused);
+      expect_reg(ADDR_ERROR, cases[index].refused ? 32'h1 : 32'h0, {cases[index].what, ": error"});
+      expect_field(ADDR_STATUS, 0, 3, cases[index].refused ? 0 : 1, {cases[index].what, ": queue"});
+    end
+  endtask
+
   task automatic test_job_entry();
     job_regs_t        job;
     job_t             entry;
@@ -1544,6 +1599,7 @@ module tb_regs;
       test_reset_values_and_access();
       test_ring_registers();
       test_push_checks();
+      test_slice_limit();
       test_job_entry();
       test_queue_and_reports();
       test_w1c_against_set();

@@ -198,7 +198,45 @@ module tb_regs_model
     if (qp[5:0] > 51) return 1;
     if (qp[24] && (qp[21:16] > 51 || qp[13:8] > qp[21:16])) return 1;
     if (rw[ADDR_BYTE_CAP] != 0) return 1;
+    if (too_many_slices()) return 1;
     return 0;
+  endfunction
+
+  // MaxMBPS and SliceRate of the level (Tables A-1 and A-4), 0 where the level sets no limit
+  function automatic void level_limits(input logic [7:0] level, output longint max_mbps,
+                                       output longint slice_rate);
+    max_mbps   = 0;
+    slice_rate = 0;
+    case (level)
+      30: begin max_mbps = 40500; slice_rate = 22; end
+      31: begin max_mbps = 108000; slice_rate = 60; end
+      32: begin max_mbps = 216000; slice_rate = 60; end
+      40: begin max_mbps = 245760; slice_rate = 60; end
+      41: begin max_mbps = 245760; slice_rate = 24; end
+      42: begin max_mbps = 522240; slice_rate = 24; end
+      50: begin max_mbps = 589824; slice_rate = 24; end
+      51: begin max_mbps = 983040; slice_rate = 24; end
+      52: begin max_mbps = 2073600; slice_rate = 24; end
+      60: begin max_mbps = 4177920; slice_rate = 24; end
+      61: begin max_mbps = 8355840; slice_rate = 24; end
+      62: begin max_mbps = 16711680; slice_rate = 24; end
+      default: ;
+    endcase
+  endfunction
+
+  // slices * SliceRate may not exceed Max(frame macroblocks, MaxMBPS / 172)
+  function automatic bit too_many_slices();
+    longint frame_mbs;
+    longint slices;
+    longint max_mbps;
+    longint slice_rate;
+    longint budget;
+    level_limits(rw[ADDR_LEVEL_IDC][7:0], max_mbps, slice_rate);
+    if (slice_rate == 0 || rw[ADDR_SLICE_MBS] == 0) return 0;
+    frame_mbs = longint'((width() + 15) / 16) * longint'((height() + 15) / 16);
+    slices    = (frame_mbs + longint'(rw[ADDR_SLICE_MBS]) - 1) / longint'(rw[ADDR_SLICE_MBS]);
+    budget    = (172 * frame_mbs > max_mbps) ? 172 * frame_mbs : max_mbps;
+    return 172 * slices * slice_rate > budget;
   endfunction
 
   function automatic job_t expected_job();
