@@ -116,8 +116,9 @@ Clock enable
 ------------
 
 ``o_busy`` is high in a cycle in which a register will change: a macroblock is taken, moves from
-stage one to two or into the fork queue, a loop takes the head, a bit count of a job with
-RC_ENABLE 1 arrives, a row sum is pushed, or the row QP engine starts or runs. A macroblock that
+stage one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum
+is pushed, or the row QP engine starts or runs. A bit count of a job with RC_ENABLE 0 opens the
+clock for its cycle but changes no register. A macroblock that
 waits for its row QP, and a head that waits for the loops, keep the clock off. Datapath
 registers load only with the handshake or stage valid that brings their operands.
 

@@ -448,7 +448,7 @@ module alr_rc
 
   // the clock stops while a macroblock waits for a row count or for both loops
   assign o_busy = (i_mb_valid && o_mb_ready) || one_advance || two_advance || fd_fire
-      || chroma_fire || (i_bits_valid && bits_rc_enable) || sums_push_r || issue || (stage_valid_r != '0);
+      || chroma_fire || i_bits_valid || sums_push_r || issue || (stage_valid_r != '0);
 
 `ifndef SYNTHESIS
   a_in_stable :
