@@ -130,10 +130,7 @@ Stage b also plans the header for the generator: it assigns each header element 
 chunk of eight lanes and a first lane, opening a new chunk when an element does not fit.
 
 An Intra 8x8 neighbour has no ``coded_block_flag`` of its own, so its 4x4 flags are recorded
-as its pattern bits. The mb_qp_delta is the QP minus ``QP_pred``, brought into -26 to 25 as
-the decoding rules do. A macroblock that sends none (Intra 8x8 with a zero pattern) keeps
-``QP_pred`` and counts as a zero delta for the next macroblock's context. ``QP_pred`` restarts
-at the macroblock's own QP on the first macroblock of a slice.
+as its pattern bits.
 
 The edge records are 17 bits:
 
@@ -156,6 +153,38 @@ is set. The bottom records of a macroblock row are kept in a single-port RAM
 (``alr_ram_sp``, ``MAX_WIDTH / 16`` words of 17 bits), written by END and read by
 HEADER and used only when ``avail_b`` is set. A HEADER that follows an END in stage b waits one
 cycle, so that a frame one macroblock wide reads the word the END has just written.
+
+QP coding
+---------
+
+The QP of a macroblock is the ``qp`` of its luma info record, the QP that ``alr_rec`` quantized
+it with. It changes from one macroblock to the next when rate control is on. The slice QP is
+the QP of the first macroblock of the slice. The sequencer copies it into ``slice_qp`` of the
+slice info, which ``alr_cabac`` uses to initialize its contexts and ``alr_nal`` writes into the
+slice header as ``slice_qp_delta``.
+
+Stage b keeps ``QP_pred`` in ``qp_pred_r``. On the first macroblock of a slice ``QP_pred`` is the
+slice QP, so that macroblock's delta is 0. A macroblock sends ``mb_qp_delta`` when it is Intra
+16x16 (whatever its pattern) or when its coded block pattern is not 0. The delta is
+``QP - QP_pred`` brought into -26 to 25 by adding or subtracting 52, which is the value a decoder
+adds back modulo 52, and ``QP_pred`` then becomes the macroblock's QP. An Intra 8x8 macroblock
+with a zero pattern sends none, and ``QP_pred`` keeps its value for the next macroblock whatever
+QP the macroblock was quantized with. Its levels are all zero, so its reconstruction does not
+depend on that QP.
+
+The delta is mapped to ``2d - 1`` for ``d > 0`` and ``-2d`` otherwise and sent in unary. The
+first bin uses context 60 plus ``ctxIdxInc``, the second context 62 and the rest context 63.
+``ctxIdxInc`` is 1 when the previous macroblock in decoding order lies in the same slice and
+sent a nonzero ``mb_qp_delta``, and 0 otherwise (``prev_dqp_nz_r``). A macroblock that sent
+none counts as a zero delta. The generator's header chunk holds the first seven bins, and the
+rest follow eight per cycle.
+
+===================== ========================================================================
+Register              Meaning
+===================== ========================================================================
+``qp_pred_r``         ``QP_pred`` after the last macroblock header
+``prev_dqp_nz_r``     The last macroblock sent a nonzero ``mb_qp_delta``
+===================== ========================================================================
 
 Preparation
 -----------
@@ -251,7 +280,8 @@ Module                          Checks
 ``alr_se_seq``                  Steps stable while stalled, Intra 16x16 pattern 0 or 15, chroma
                                 pattern not 3
 ``alr_se_read``                 Items stable while stalled, every coded 8x8 block and every
-                                pattern consistent with the levels, top-row column in range
+                                pattern consistent with the levels, a sent ``mb_qp_delta``
+                                within -26 to 25 and its QP at most 51, top-row column in range
 ``alr_se_prep``                 Items stable while stalled, a coded block lists a level
 ``alr_se_gen``                  Chunk sizes, a bin in every cycle that does not finish an item,
                                 the level engine within its list (its three lane modules are
@@ -259,7 +289,8 @@ Module                          Checks
 ``alr_se_reg_queue``            Transfers stable and of 1 to 4 entries, no overflow, a slice
                                 info for every token
 ``alr_se_byp_queue``            Transfers stable and of 1 to 8 bins, no overflow, runs within 40
-``alr_se``                      Nothing offered while idle, idle after a flush
+``alr_se``                      Nothing offered while idle, idle after a flush, ``MAX_WIDTH``
+                                within 1920 to 7680
 =============================== =================================================================
 
 Verification
@@ -280,6 +311,13 @@ of 1, 2, 3 and 5 macroblocks and whole frames, chroma offsets -12 to 12, frames 
 and 128 pixels wide, runs of up to six frames that follow each other without the unit draining,
 levels up to 2,279 (an 11-bin suffix prefix), and all 25 ``mb_type`` values. ``prepare`` fails
 when a ``mb_type`` value is not covered.
+
+Nine cases change the QP from one macroblock to the next. Six give the model a QP file (random
+QPs from 0 to 51, QPs from 38 to 51 where most macroblocks code no residual, a walk of small
+steps, and a cycle of 0, 51, 26, 0, 25, 51, 1 and 50 whose deltas wrap), and three use the
+model's rate control with AQ strengths 0, 4 and 7. ``prepare`` follows ``QP_pred`` through the
+model's macroblock trace and fails unless the cases hold nonzero deltas, deltas that wrap, and
+macroblocks without a delta whose QP differs from ``QP_pred``.
 
 Measured results
 ----------------
@@ -312,9 +350,3 @@ Timing
 placement. The worst setup slack is +198.5 ps, from the reader's item register through the first
 preparation stage into ``one_attr_r``. The item FIFO is two FIFOs of half the width that move
 together, because the flow refuses an inferred array above 4,096 bits.
-
-Limits
-------
-
-No case has an ``mb_qp_delta`` other than 0, because the reference model codes every
-macroblock of a job at the job's QP.

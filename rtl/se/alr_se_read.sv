@@ -437,6 +437,12 @@ module alr_se_read
     b_valid_r && b_step_r.kind == STEP_END && chroma.cbp_chroma == 2'd1 |-> cur_cdc_r != '0)
   else $error("chroma pattern 1 without a nonzero dc level");
 
+  a_qp_delta_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    b_valid_r && b_step_r.kind == STEP_HEADER && header.qp_sent |->
+      (dqp >= -8'sd26) && (dqp <= 8'sd25) && (luma.qp <= QP_W'(QP_MAX)))
+  else $error("mb_qp_delta outside -26 to 25 or qp above 51");
+
   a_column_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ram_en |-> 32'(ram_addr) < TOP_COLUMNS)
