@@ -65,7 +65,8 @@ two-entry queue. Later rows are never needed.
 The row QP engine works on the frame of the last macroblock that left stage two. The first
 macroblock of each frame restarts it, with ``next_row_r`` at 2 and both row QP registers at the
 job's ``qp``. Whenever the sums queue holds an entry and ``next_row_r`` is below ``height_mbs``,
-the engine takes the entry and computes ``QPR(next_row_r)`` in four cycles:
+the engine takes the entry and computes ``QPR(next_row_r)`` through four register stages, one
+row at a time:
 
 ===== =======================================================================================
 Cycle Registers
@@ -76,8 +77,8 @@ s3    ``L(b * N)``
 s4    ``dq``
 ===== =======================================================================================
 
-In the cycle after s4, ``Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)`` replaces ``QPR(r - 2)`` in the
-register of the row's parity, and ``next_row_r`` advances. ``L`` normalizes its operand in six
+In the cycle in which s4 holds ``dq``, ``Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)`` replaces
+``QPR(r - 2)`` in the register of the row's parity, and ``next_row_r`` advances. ``L`` normalizes its operand in six
 shift steps of 32, 16, 8, 4, 2 and 1 bits, so the leading one and the three bits below it come
 from a fixed position. No step divides.
 
@@ -115,12 +116,12 @@ other. With both loops ready the unit passes one macroblock per cycle.
 Clock enable
 ------------
 
-``o_busy`` is high in a cycle in which a register will change: a macroblock is taken, moves from
+``o_busy`` is high in a cycle in which the unit has work: a macroblock is taken, moves from
 stage one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum
 is pushed, or the row QP engine starts or runs. A bit count of a job with RC_ENABLE 0 opens the
-clock for its cycle but changes no register. A macroblock that
-waits for its row QP, and a head that waits for the loops, keep the clock off. Datapath
-registers load only with the handshake or stage valid that brings their operands.
+clock for its cycle and changes no register. A macroblock that waits for its row QP, and a head
+that waits for the loops, keep the clock off. Datapath registers load only with the handshake or
+stage valid that brings their operands.
 
 Abort and reset
 ---------------
@@ -199,6 +200,18 @@ Variant       Frames                           Extra checks
                                                high, and the cycles for 200 descriptors of
                                                rate-controlled frames without stalls are printed
 ============= ================================ =================================================
+
+Timing
+------
+
+``make synth SYN_UNIT=rc`` maps the unit onto ASAP7 and times it at the slow corner before
+placement. The worst setup slack is +67.0 ps, on the path from ``i_jobs`` (the frame height)
+through the row QP engine's start condition to ``o_busy``, which carries the SDC's input and
+output delays at both ends. The worst path that ends in a register starts at ``i_bits`` and
+ends in ``total_r`` (+98.8 ps). The multiply and the two leading-one steps are not among the
+five worst paths. The run printed these figures and then stopped with an error at its last
+step, because the area line of the synthesis report is named differently for this unit than
+the target expects.
 
 Later work
 ----------
