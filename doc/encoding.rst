@@ -413,20 +413,29 @@ Row ``r`` of macroblocks (``r`` from 0 to ``HM - 1``) gets the row QP ``QPR(r)``
 
     QPR(0) = QPR(1) = QPJ
 
+These two are not clipped to ``QPMIN`` and ``QPMAX``. Only the macroblock QP below is.
+
 For ``r`` of 2 or more, ``U`` is the sum of the bits of every macroblock in rows 0 to ``r - 2``,
 ``b`` the sum over row ``r - 2`` alone, and ``N = HM - r + 1`` the number of rows from ``r - 1`` to
 the end of the frame::
 
-    if U >= T:      dq = 3
-    elif b == 0:    dq = -3
-    else:           dq = Clip3(-3, 3, (3 * (L(b * N) - L(T - U)) + 2) >> 2)
+    if U >= T:      dq = 6
+    elif b == 0:    dq = -6
+    else:           dq = Clip3(-6, 6, (3 * (L(b * N) - L(T - U)) + 2) >> 2)
     QPR(r) = Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)
 
 ``dq`` compares the bits that row ``r - 2`` would need for every remaining row with what is left
 of the target, and a QP step of 6 halves the bits, so ``3/4`` of a difference in eighths of a
-power of two is the step. Each row corrects the row two above it, because the bits of row
-``r - 1`` are not yet known when row ``r`` starts. ``U``, ``b`` and ``T - U`` are held in 32 bits
-and ``b * N`` in 41 bits, none of which can overflow.
+power of two is the step. A step is at most 6, one halving or doubling of the bits. Each row
+corrects the row two above it, because the bits of row ``r - 1`` are not yet known when row
+``r`` starts. ``U`` saturates at ``2^32 - 1``, which changes no result because ``T`` is below
+``2^32``, and ``b`` and ``T - U`` are then below ``2^32`` too, so ``b * N`` fits in 41 bits.
+
+The buffer model steers the frame towards ``T`` but does not bound it. On steady content of 23
+macroblock rows, with targets from fixed QP 22, 32 and 42 and a start at QP 26, the frames of
+even texture (ramps, noise, edges) came within 14% of ``T``. Content whose detail sits in a few
+rows missed by up to 2.6 times ``T`` (``make test``, ``model_ffmpeg.target``, listed in the
+reference model's document). Only the byte cap bounds a frame.
 
 Adaptive quantization
 ~~~~~~~~~~~~~~~~~~~~~

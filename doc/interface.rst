@@ -267,7 +267,8 @@ BYTE_CAP      31:0    BYTE_CAP          0     Hard cap on the frame size in byte
 OPTIONS       0       DEBLOCK_DISABLE   0     1 sets ``disable_deblocking_filter_idc`` to 1
 OPTIONS       12:8    CHROMA_QP_OFFSET  0     ``chroma_qp_index_offset``, two's complement,
                                               -12 to 12
-OPTIONS       18:16   AQ_STRENGTH       0     Strength of the activity-adaptive QP, 0 to 7
+OPTIONS       18:16   AQ_STRENGTH       0     Strength of the activity-adaptive QP, 0 to 7,
+                                              used only with RC_ENABLE 1
 ============= ======= ================= ===== ===============================================
 
 **JOB_PUSH** and **REPORT_POP** take a write of any value. Their effect is described in `Jobs`_

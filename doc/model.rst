@@ -387,20 +387,20 @@ three targets taken from fixed QP 22, 32 and 42. The last run of
 =========== ======================== ========================
 Content     AQ 0, mean and worst     AQ 4, mean and worst
 =========== ======================== ========================
-hramp       4.4%, +12.4%             4.4%, +12.4%
-vramp       3.5%, +6.8%              2.3%, +3.9%
-uniform     4.6%, +13.6%             4.0%, +11.8%
-gaussian    9.1%, +26.8%             8.7%, +25.8%
-edges       11.7%, +21.3%            9.9%, +22.8%
-mandelbrot  66.6%, +166.5%           46.0%, +109.2%
-testsrc2    25.0%, +68.0%            16.9%, +43.0%
-smptebars   99.4%, +136.3%           70.2%, +85.5%
-All         28.0%, +166.5%           20.3%, +109.2%
+hramp       6.8%, +14.0%             6.8%, +14.0%
+vramp       2.0%, +3.5%              2.6%, +4.2%
+uniform     0.0%, -0.1%              0.2%, -0.3%
+gaussian    0.2%, +0.3%              0.2%, -0.3%
+edges       7.1%, +9.1%              5.2%, +9.8%
+mandelbrot  36.6%, +96.4%            28.6%, +72.1%
+testsrc2    15.9%, +45.3%            12.6%, +33.5%
+smptebars   120.9%, +160.7%          85.2%, +94.3%
+All         23.7%, +160.7%           17.7%, +94.3%
 =========== ======================== ========================
 
-The mean is that of the absolute errors. Content of even texture lands within about 27% of the
+The mean is that of the absolute errors. Content of even texture lands within about 14% of the
 target. Content whose detail is concentrated in part of the frame overshoots, because each row
-projects the bits of the row two above it over the rest of the frame and moves at most 3 QP per
+projects the bits of the row two above it over the rest of the frame and moves at most 6 QP per
 two rows. smptebars changes little in size between QP 22 and 42, so its targets are out of
 reach from QPJ 26. These figures are printed for information and do not decide the result of
 the test.

@@ -25,10 +25,10 @@ static int shift_floor(int value, int shift) {
 }
 
 int rc_row_step(uint64_t used, uint64_t row_bits, int rows_left, uint32_t target) {
-  if (used >= target) return 3;
-  if (row_bits == 0) return -3;
+  if (used >= target) return 6;
+  if (row_bits == 0) return -6;
   int difference = rc_log2(row_bits * (uint64_t)rows_left) - rc_log2(target - used);
-  return clip3(-3, 3, shift_floor(3 * difference + 2, 2));
+  return clip3(-6, 6, shift_floor(3 * difference + 2, 2));
 }
 
 static int activity_log(int activity) { return activity >= 1 ? rc_log2((uint64_t)activity) : 0; }

@@ -33,11 +33,11 @@ module alr_rc
   localparam int unsigned SCALED_W = DIFF_W + 4;
   localparam int unsigned DELTA_W = LOG_W + 4;
   localparam int unsigned OFFSET_W = 4;
-  localparam int unsigned STEP_W = 3;
+  localparam int unsigned STEP_W = 4;
   localparam int unsigned QP_SUM_W = QP_W + 2;
   localparam int unsigned ROW_STAGES = 4;
   localparam logic signed [SCALED_W-1:0] OFFSET_LIMIT = 6;
-  localparam logic signed [DELTA_W-1:0] STEP_LIMIT = 3;
+  localparam logic signed [DELTA_W-1:0] STEP_LIMIT = 6;
 
   typedef struct packed {
     logic [SUM_W-1:0] row;
@@ -116,6 +116,7 @@ module alr_rc
   logic        [    MB_X_W-1:0]           bits_width;
   logic        [    ROWS_W-1:0]           bits_height;
   logic                                   bits_first;
+  logic        [       SUM_W:0]           total_sum;
   logic        [    MB_X_W-1:0]           bits_col;
   logic        [    ROWS_W-1:0]           bits_row;
   logic                                   bits_row_end;
@@ -315,10 +316,13 @@ module alr_rc
     end
   end
 
+  // the frame total saturates, which changes no step because the target is below 2^32
+  assign total_sum = {1'b0, bits_first ? '0 : total_r} + (SUM_W + 1)'(i_bits.bits);
+
   always_ff @(posedge i_clk) begin
     if (i_bits_valid && bits_rc_enable) begin
       row_sum_r <= ((bits_col == '0) ? '0 : row_sum_r) + SUM_W'(i_bits.bits);
-      total_r   <= (bits_first ? '0 : total_r) + SUM_W'(i_bits.bits);
+      total_r   <= total_sum[SUM_W] ? '1 : total_sum[SUM_W-1:0];
     end
   end
 

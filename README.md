@@ -140,5 +140,3 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - The full design has not been synthesized as one block, and `make pnr`, the gate-level
   simulation of the netlist and line and branch coverage have not been run.
 - `top.targets` fails: it enforces the targets above that the first build misses.
-- `rc.target` fails: its rate-controlled frames expect the row and macroblock QPs of the
-  encoding rules, and rate control is not yet in `alr_rc`.
