@@ -304,17 +304,16 @@ static void code_block8(frame_state *frame, mb_record *mb, int block, int mode,
           (uint8_t)clip_pixel(pred[8 * y + x] + d[8 * y + x]);
 }
 
-static int luma8(frame_state *frame, mb_record *mb, int exhaustive) {
+static void luma8(frame_state *frame, mb_record *mb) {
   int lambda = lambda_of(mb->qp);
-  int total = 0;
 
   mb->cbp_luma = 0;
   for (int block = 0; block < 4; block++) {
     int source[64];
     int pred[64];
     int residual[64];
-    int modes[9];
-    int count = 0;
+    const int *modes = mb->cand_mode[block];
+    int count = mb->cand_count[block];
     int best = -1;
     int best_cost = INT_MAX;
     ref_samples refs;
@@ -325,20 +324,12 @@ static int luma8(frame_state *frame, mb_record *mb, int exhaustive) {
     gather8(frame, mb, block, 0, &refs);
     filter_ref8(&refs, &filtered);
 
-    if (exhaustive) {
-      for (int mode = 0; mode < 9; mode++)
-        if (intra8_available(mode, &refs)) modes[count++] = mode;
-    } else {
-      count = mb->cand_count[block];
-      for (int rank = 0; rank < count; rank++) modes[rank] = mb->cand_mode[block][rank];
-    }
-
     for (int rank = 0; rank < 4; rank++) mb->cost[block][rank] = -1;
     for (int rank = 0; rank < count; rank++) {
       predict8(modes[rank], &filtered, pred);
       for (int i = 0; i < 64; i++) residual[i] = source[i] - pred[i];
       int cost = satd8(residual) + lambda * (modes[rank] == predicted ? 1 : 4);
-      if (rank < 4) mb->cost[block][rank] = cost;
+      mb->cost[block][rank] = cost;
       if (cost < best_cost) {
         best_cost = cost;
         best = modes[rank];
@@ -349,12 +340,7 @@ static int luma8(frame_state *frame, mb_record *mb, int exhaustive) {
     mb->prev_flag[block] = best == predicted;
     mb->rem_mode[block] = best == predicted ? 0 : best < predicted ? best : best - 1;
     code_block8(frame, mb, block, best, &filtered);
-    total += best_cost;
   }
-  if (exhaustive)
-    for (int block = 0; block < 4; block++)
-      for (int rank = 0; rank < 4; rank++) mb->cost[block][rank] = -1;
-  return total;
 }
 
 /* chroma */
@@ -445,33 +431,140 @@ static void chroma(frame_state *frame, mb_record *mb) {
   mb->cbp_chroma = any_ac ? 2 : any_dc ? 1 : 0;
 }
 
-/* exhaustive search keeps the cheaper block size, both reconstructed exactly */
-static void exhaustive_luma(frame_state *frame, mb_record *mb) {
-  int lambda = lambda_of(mb->qp);
-  int best16 = INT_MAX;
-  int best_mode = 2;
+/* Full search on reconstructed neighbours, with any of the design's coarse-stage limits put back
+   one at a time to measure what each of them costs. With no limit it is the exhaustive search. */
+static int coarse_cost8(const int source[64], int mode, const ref_samples *filtered, int sad_cost,
+                        int lambda, int predicted) {
+  int pred[64];
+  int residual[64];
 
+  predict8(mode, filtered, pred);
+  if (sad_cost) return sad(source, pred, 64);
+  for (int i = 0; i < 64; i++) residual[i] = source[i] - pred[i];
+  return satd8(residual) + lambda * (mode == predicted ? 1 : 4);
+}
+
+static void search_luma(frame_state *frame, mb_record *mb, unsigned limits) {
+  int lambda = lambda_of(mb->qp);
+  int sad_cost = (limits & LIMIT_SAD) != 0;
+  int coarse16[4];
+  int fine16[4];
+  int mode_coarse = -1;
+  int mode_fine = -1;
+  int sum_coarse8 = 0;
+  int sum_fine8 = 0;
+  int source[256];
+  int pred[256];
+  ref_samples refs;
+
+  /* intra 16x16 */
+  source_block(frame, 16 * mb->x, 16 * mb->y, 16, source);
+  gather16(frame, mb, (limits & LIMIT_SOURCE) != 0, &refs);
   for (int mode = 0; mode < 4; mode++) {
-    int satd;
     if (!intra16_available(mode, mb->avail_a, mb->avail_b, mb->avail_d)) continue;
-    luma16(frame, mb, mode, 0, &satd);
-    if (satd + lambda < best16) {
-      best16 = satd + lambda;
-      best_mode = mode;
+    luma16(frame, mb, mode, 0, &fine16[mode]);
+    fine16[mode] += lambda;
+    if (sad_cost) {
+      predict16(mode, &refs, pred);
+      coarse16[mode] = sad(source, pred, 256);
+    } else if (limits & LIMIT_SOURCE) {
+      int residual[64];
+      predict16(mode, &refs, pred);
+      coarse16[mode] = lambda;
+      for (int block = 0; block < 4; block++) {
+        for (int y = 0; y < 8; y++)
+          for (int x = 0; x < 8; x++) {
+            int index = 16 * (8 * (block >> 1) + y) + 8 * (block & 1) + x;
+            residual[8 * y + x] = source[index] - pred[index];
+          }
+        coarse16[mode] += satd8(residual);
+      }
+    } else {
+      coarse16[mode] = fine16[mode];
     }
+    if (mode_coarse < 0 || coarse16[mode] < coarse16[mode_coarse]) mode_coarse = mode;
+    if (mode_fine < 0 || fine16[mode] < fine16[mode_fine]) mode_fine = mode;
+  }
+  int mode16 = (limits & LIMIT_MODE16) ? mode_coarse : mode_fine;
+
+  /* intra 8x8, reconstructed block by block */
+  mb->cbp_luma = 0;
+  for (int block = 0; block < 4; block++) {
+    int block_source[64];
+    int residual[64];
+    int coarse[9];
+    int order[9];
+    int count = 0;
+    int best = -1;
+    int best_cost = INT_MAX;
+    int min_coarse = INT_MAX;
+    ref_samples exact;
+    ref_samples exact_filtered;
+    ref_samples ranked;
+    ref_samples ranked_filtered;
+    int predicted = predicted_mode8(frame, mb, block);
+
+    source_block(frame, 16 * mb->x + 8 * (block & 1), 16 * mb->y + 8 * (block >> 1), 8,
+                 block_source);
+    gather8(frame, mb, block, 0, &exact);
+    filter_ref8(&exact, &exact_filtered);
+    gather8(frame, mb, block, (limits & LIMIT_SOURCE) != 0, &ranked);
+    filter_ref8(&ranked, &ranked_filtered);
+
+    for (int mode = 0; mode < 9; mode++) {
+      coarse[mode] = -1;
+      if (!intra8_available(mode, &exact)) continue;
+      coarse[mode] =
+          coarse_cost8(block_source, mode, &ranked_filtered, sad_cost, lambda, predicted);
+      if (coarse[mode] < min_coarse) min_coarse = coarse[mode];
+      order[count++] = mode;
+    }
+    sum_coarse8 += min_coarse;
+
+    /* rank by coarse cost, then by mode number */
+    if (limits & LIMIT_FOUR) {
+      for (int i = 1; i < count; i++)
+        for (int j = i; j > 0 && coarse[order[j]] < coarse[order[j - 1]]; j--) {
+          int swap = order[j];
+          order[j] = order[j - 1];
+          order[j - 1] = swap;
+        }
+      if (count > 4) count = 4;
+    }
+
+    for (int rank = 0; rank < count; rank++) {
+      int block_pred[64];
+      predict8(order[rank], &exact_filtered, block_pred);
+      for (int i = 0; i < 64; i++) residual[i] = block_source[i] - block_pred[i];
+      int cost = satd8(residual) + lambda * (order[rank] == predicted ? 1 : 4);
+      if (cost < best_cost) {
+        best_cost = cost;
+        best = order[rank];
+      }
+    }
+    sum_fine8 += best_cost;
+
+    mb->mode8[block] = best;
+    mb->prev_flag[block] = best == predicted;
+    mb->rem_mode[block] = best == predicted ? 0 : best < predicted ? best : best - 1;
+    code_block8(frame, mb, block, best, &exact_filtered);
   }
 
-  mb->i16 = 0;
-  int cost8 = luma8(frame, mb, 1);
-  if (best16 <= cost8) {
-    mb->i16 = 1;
-    mb->i16_mode = best_mode;
+  /* block size */
+  if (limits & LIMIT_SIZE)
+    mb->i16 = coarse16[mode_coarse] <=
+              sum_coarse8 + (sad_cost ? 8 * lambda_of(frame->job->qp) : 0);
+  else
+    mb->i16 = fine16[mode16] <= sum_fine8;
+
+  if (mb->i16) {
+    mb->i16_mode = mode16;
     for (int block = 0; block < 4; block++) {
       mb->mode8[block] = UNUSED_MODE;
       mb->prev_flag[block] = 0;
       mb->rem_mode[block] = 0;
     }
-    luma16(frame, mb, best_mode, 1, NULL);
+    luma16(frame, mb, mode16, 1, NULL);
   }
 }
 
@@ -488,11 +581,11 @@ void encode_macroblock(frame_state *frame, mb_record *mb) {
   }
 
   if (frame->job->exhaustive) {
-    exhaustive_luma(frame, mb);
+    search_luma(frame, mb, frame->job->limits);
   } else if (mb->i16) {
     luma16(frame, mb, mb->i16_mode, 1, NULL);
   } else {
-    luma8(frame, mb, 0);
+    luma8(frame, mb);
   }
   chroma(frame, mb);
 }

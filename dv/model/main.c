@@ -19,9 +19,9 @@ static void usage(void) {
   fprintf(stderr,
           "usage: alr_model --width W --height H --qp Q --slice-mbs S [--chroma-offset C]\n"
           "         [--deblock-disable 0|1] [--level L] [--idr-pic-id 0|1]\n"
-          "         [--cabac-zero-words 0|1] [--exhaustive] --in SRC.nv12 [--frames N]\n"
-          "         --out STREAM.264 [--recon RECON.yuv] [--recon-padded RECONP.yuv]\n"
-          "         [--trace DIR]\n");
+          "         [--cabac-zero-words 0|1] [--exhaustive] [--limit LIST] --in SRC.nv12\n"
+          "         [--frames N] --out STREAM.264 [--recon RECON.yuv]\n"
+          "         [--recon-padded RECONP.yuv] [--trace DIR]\n");
   exit(2);
 }
 
@@ -175,6 +175,22 @@ static double psnr_luma(const picture *a, const picture *b, int width, int heigh
     }
   if (error == 0.0) return 99.0;
   return 10.0 * log10(255.0 * 255.0 * width * height / error);
+}
+
+static unsigned parse_limits(const char *text) {
+  static const char *const names[] = {"size", "four", "mode16", "source", "sad"};
+  unsigned limits = 0;
+
+  if (!strcmp(text, "none")) return 0;
+  while (*text) {
+    size_t length = strcspn(text, ",");
+    size_t i = 0;
+    while (i < 5 && (strlen(names[i]) != length || strncmp(text, names[i], length))) i++;
+    if (i == 5) fail("unknown limit in", text);
+    limits |= 1u << i;
+    text += length + (text[length] == ',');
+  }
+  return limits;
 }
 
 /* traces */
@@ -393,6 +409,10 @@ int main(int argc, char **argv) {
       files.recon_padded = value;
     else if (!strcmp(name, "--trace"))
       files.trace = value;
+    else if (!strcmp(name, "--limit")) {
+      job.exhaustive = 1;
+      job.limits = parse_limits(value);
+    }
     else
       usage();
   }

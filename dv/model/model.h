@@ -10,6 +10,14 @@
 #define CHROMA_LEVELS 128
 #define UNUSED_MODE 15
 
+/* coarse-stage limits that the search mode can put back one at a time */
+#define LIMIT_SIZE 1u
+#define LIMIT_FOUR 2u
+#define LIMIT_MODE16 4u
+#define LIMIT_SOURCE 8u
+#define LIMIT_SAD 16u
+#define LIMIT_ALL 31u
+
 enum block_category {
   CAT_LUMA_DC = 0,
   CAT_LUMA_AC = 1,
@@ -72,6 +80,7 @@ typedef struct {
   int idr_pic_id;
   int zero_words;
   int exhaustive;
+  unsigned limits;
 } job_config;
 
 typedef struct {
