@@ -177,10 +177,17 @@ is the number of available modes capped at 4, unused entries are 15, and the SAD
 the block minimum.
 
 ``alr_cd_decide`` assembles the four blocks of a macroblock. The sum of the block minima starts
-from ``8 * lambda(QPJ)``, looked up from the job's ``qp`` when the macroblock starts. It then
-picks the best available Intra 16x16 mode, an unavailable mode costing more than any SAD and
-the lower mode winning a tie, and chooses Intra 16x16 when its SAD is at most that sum. The
-candidates and the Intra 16x16 mode are sent whatever the block size.
+from ``32 * lambda(QPJ)``, looked up from the job's ``qp`` when the macroblock starts, and is
+17 bits wide. From the assembled SADs it picks the best available Intra 16x16 mode with two
+comparators on the pairs (DC, vertical) and (horizontal, plane) and a third on their winners.
+An unavailable mode costs more than any SAD, and the first mode of each comparison wins a tie,
+which gives the tie order of the encoding rules. When the macroblock moves to the hold register
+the sum is tripled by one 18-bit addition of the sum and the sum shifted left by one. The output
+register then sets ``i16`` when twice the best Intra 16x16 SAD is at most that value, which is
+the rule ``2 * best16 <= 3 * sum8 + 96 * lambda(QPJ)``. No multiplier is needed. The mode
+comparators and the tripling work side by side in the cycle that loads the hold register, and
+the final comparison in the cycle that loads the output register. The candidates and the
+Intra 16x16 mode are sent whatever the block size.
 
 The assembly register, a hold register and the output register each take one macroblock.
 Because the engine starts a macroblock only while fewer than two are between its start and the

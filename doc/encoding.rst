@@ -95,12 +95,21 @@ initial QP of rate control) from the table under Fine decision::
 
     best16 = min over available m of SAD16[m]
     sum8   = sum over b of (min over available m of SAD8[b][m])
-    Intra 16x16 is chosen when best16 <= sum8 + 8 * lambda(QPJ)
+    Intra 16x16 is chosen when 2 * best16 <= 3 * sum8 + 96 * lambda(QPJ)
 
-For Intra 16x16 the chosen mode is the available mode with the lowest ``SAD16``, the lower mode
-number winning a tie. Each block gets up to four candidates, used when Intra 8x8 is chosen: its available modes
-sorted by ascending ``SAD8``, a tie ordered by ascending mode number, truncated to four. A block
-with fewer than four available modes has that many candidates.
+The factor 3/2 on ``sum8`` allows for the source references of the 8x8 blocks, which make their
+SAD lower than the cost that the fine decision later finds on reconstructed ones, and for the
+weak match between SAD and SATD on periodic texture. The ``96 * lambda`` term stands for the
+mode bits of the four 8x8 blocks. Both constants were fitted on the fit half of the model's
+efficiency cases (see the reference model's Coding efficiency section).
+
+For Intra 16x16 the chosen mode is the available mode with the lowest ``SAD16``. A tie is won
+by the first mode in the order DC (2), vertical (0), horizontal (1), plane (3), because the DC
+prediction averages 32 references and is the least affected when the fine decision replaces the
+source references by reconstructed ones. Each block gets up to four candidates, used when
+Intra 8x8 is chosen: its available modes sorted by ascending ``SAD8``, a tie ordered by
+ascending mode number, truncated to four. A block with fewer than four available modes has that
+many candidates.
 
 The activity of a macroblock, used by adaptive quantization, is::
 

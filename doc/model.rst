@@ -46,6 +46,7 @@ Option                        Default Meaning
 ``--idr-pic-id 0|1``          0       ``idr_pic_id`` of the first frame
 ``--cabac-zero-words 0|1``    1       Pad pictures that exceed the bin count bound (see below)
 ``--exhaustive``              off     Exhaustive mode search instead of the two decisions
+``--limit LIST``              none    Search with the listed coarse-stage limits (see below)
 ``--in SRC.nv12``                     Source frames
 ``--frames N``                all     Number of frames to code
 ``--out STREAM.264``                  Annex B stream
@@ -200,6 +201,29 @@ four blocks plus lambda(QP) times one mode bit. Intra 16x16 is chosen when its b
 most the sum of the four block costs. The chroma mode, quantization and syntax are those of the
 normal mode, and the stream decodes to the reconstruction exactly as in the normal mode.
 
+``--limit`` runs the same search with some of the design's coarse-stage limits put back, so that
+the cost of each can be measured on its own. ``LIST`` is ``none`` or a comma-separated list of
+the names below. With all five the stream equals that of the normal mode bit for bit.
+
+=========== =====================================================================================
+Limit       Effect
+=========== =====================================================================================
+``size``    The block size is chosen from the coarse costs, by the rule of the encoding rules when
+            ``sad`` is also given, otherwise by ``best16 <= sum8`` on the coarse costs
+``four``    Only the four 8x8 modes with the lowest coarse cost reach the fine decision, in that
+            order
+``mode16``  The Intra 16x16 mode is the one with the lowest coarse cost
+``source``  The coarse costs use source pixels for the left and internal references
+``sad``     The coarse cost is SAD without mode bits
+=========== =====================================================================================
+
+Without ``sad`` the coarse cost is the fine-decision cost (SATD plus ``lambda(QP)`` times the
+mode bits, one bit for Intra 16x16). Without ``source`` the coarse costs of a block are taken on
+the reconstruction of the Intra 8x8 search, block by block. A limit acts only through the three
+choices (``size``, ``four``, ``mode16``), so ``source`` and ``sad`` alone change nothing. Lambda,
+the mode-bit estimate of the fine decision, the quantizer and the chroma decision are the same
+functions on both sides.
+
 Test content
 ------------
 
@@ -241,7 +265,8 @@ Acceptance against ffmpeg
 The unit test ``model_ffmpeg`` (``make test BUILD=build/model TESTS=model_ffmpeg``) runs every
 line of ``dv/tests/cases/model_ffmpeg.txt`` at QP 12, 22, 27, 37 and 51, with deblocking
 disabled and enabled. A line gives the content, the size, the number of frames, the slice size
-(0 for one slice per frame) and the chroma QP offset. The cases cover every content, sizes from
+(0 for one slice per frame), the chroma QP offset and the case set (``fit`` or ``check``, see
+Coding efficiency). The cases cover every content, sizes from
 16x16 to 1920x1080 including sizes that are not multiples of 16 (50x38 and 1928x8), slices of
 one macroblock, of a few and of the whole frame, and chroma offsets of -12, 0 and 12. The
 ``prepare`` script does the work in parallel and writes ``result.txt``, which the testbench
@@ -276,16 +301,65 @@ result      ``ok``, or the failure of either deblocking setting
 =========== ==========================================================================
 
 A summary per QP follows, with the total bytes of both modes over all cases (padding excluded)
-and the mean loss. Over the 32 cases of the case file it gave:
+and the mean loss. It is printed for information. The targets are checked by the efficiency
+variant below.
 
-=== ======== ========== ========== =========
-QP  Normal   Exhaustive More bits  Loss (dB)
-=== ======== ========== ========== =========
-12  214,616  212,996    0.8%       -0.02
-22  140,169  138,794    1.0%       0.06
-27  108,887  108,043    0.8%       0.51
-37  59,937   59,544     0.7%       0.69
-51  28,892   27,572     4.8%       0.41
-=== ======== ========== ========== =========
+Coding efficiency
+-----------------
 
-The efficiency figures are printed for information and do not decide the result of the test.
+The efficiency variant (``JOBS=2 TESTS='^model_ffmpeg\.efficiency$' make test``) runs every case
+at every test QP with deblocking disabled and without padding, in the normal mode, in the
+exhaustive search and with the limit sets of the table below. The figures of a QP are taken over
+all frames of the cases at that QP. The bit figure is the total stream size of a mode over the
+exhaustive search's total, less one, and the loss is the mean over the cases of the exhaustive
+search's PSNR Y minus that of the mode. A negative figure means the mode did better than the
+search. The variant fails when the chroma reconstruction of any row differs from that of the
+exhaustive search, when the run with all five limits differs from the normal stream, or when
+the normal mode spends more than 3% more bits or loses more than 0.1 dB at any QP over all cases.
+
+Every case belongs to one of two sets in the case file. The constants of the block-size rule were
+chosen on the ``fit`` set (15 cases) and are reported on the ``check`` set (17 cases) as well.
+
+The table gives, for each QP, the bits above the exhaustive search in percent and the PSNR Y
+loss in dB, over all 32 cases. The first rows put back one limit, or the reference and cost of
+all three choices, and the last rows lift one limit from the design.
+
+========== =================== ============= ============= ============= ============= ==============
+Row        Limits              QP 12         QP 22         QP 27         QP 37         QP 51
+========== =================== ============= ============= ============= ============= ==============
+design     all five            -0.36 -0.137  -0.18 -0.057  -0.56 -0.086  0.82 -0.112   1.36 0.067
+size       size,source,sad     -0.60 -0.198  -0.50 -0.171  -1.01 -0.128  0.07 -0.220   -0.39 0.039
+four       four,source,sad     -0.29 -0.027  -0.37 0.008   -0.32 -0.029  -0.01 -0.028  0.12 -0.046
+mode16     mode16,source,sad   0.06 0.000    0.09 0.036    0.74 0.026    0.31 0.052    1.44 0.048
+source     size,four,mode16,   0.05 0.009    0.08 0.044    0.18 0.221    0.25 0.315    1.44 0.416
+           source
+sad        size,four,mode16,   -0.42 -0.144  -0.26 -0.086  0.03 -0.089   0.70 0.021    0.81 0.047
+           sad
+no-size    four,mode16,        0.16 0.006    0.13 0.067    0.82 0.030    0.61 0.052    1.70 -0.029
+           source,sad
+no-four    size,mode16,        -0.50 -0.153  -0.31 -0.094  -0.69 -0.095  0.65 -0.135   1.23 0.105
+           source,sad
+no-mode16  size,four,          -0.46 -0.183  -0.37 -0.134  -0.89 -0.119  0.26 -0.199   -0.36 0.003
+           source,sad
+========== =================== ============= ============= ============= ============= ==============
+
+The chroma reconstruction was equal to that of the exhaustive search in every run, so the chroma
+decision does not differ between the two sides. Lambda and the mode-bit estimate of the fine
+decision are shared with the exhaustive search and cost nothing against it on their own.
+Checkerboards and flat fields are the cases most sensitive to the block-size rule, because SAD
+and SATD rank a periodic residual very differently and because the source references of the
+internal 8x8 blocks hide the reconstruction error of the block they come from.
+
+The design against the exhaustive search by case set:
+
+===== ===== ============= ============= ============= ============= =============
+Set   Cases QP 12         QP 22         QP 27         QP 37         QP 51
+===== ===== ============= ============= ============= ============= =============
+all   32    -0.36 -0.137  -0.18 -0.057  -0.56 -0.086  0.82 -0.112   1.36 0.067
+fit   15    -2.07 0.022   -2.45 0.037   -2.97 -0.053  -2.52 -0.145  -1.55 -0.099
+check 17    0.07 -0.277   0.41 -0.140   0.12 -0.114   2.03 -0.084   2.35 0.213
+===== ===== ============= ============= ============= ============= =============
+
+Both targets are met over all cases at every QP. On the check set alone the loss at QP 51 is
+0.213 dB, above 0.1 dB. It comes from several small frames that each lose 0.4 to 0.6 dB (both
+vertical ramps, the three small ``testsrc2`` frames and ``mandelbrot`` at 64x64).

@@ -401,6 +401,6 @@ Not yet covered
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
   found in the generated content is five blocks.
-* The coding efficiency against the exhaustive search is printed by ``model_ffmpeg`` for the
-  model only, which the RTL matches bit for bit, and is not enforced.
+* The coding efficiency against the exhaustive search is measured by ``model_ffmpeg.efficiency``
+  on the model only, which the RTL matches bit for bit, and not on RTL output.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.

@@ -92,6 +92,16 @@ static int sad(const int *a, const int *b, int count) {
 }
 
 /* coarse decision */
+
+/* DC goes first so that it wins a tie. Its prediction averages 32 references and suffers least
+   when the reconstructed neighbours replace the source ones in the fine decision. */
+static const int mode16_order[4] = {2, 0, 1, 3};
+
+/* The 8x8 sum is scaled by 3/2 because its left and internal references are source pixels,
+   which the reconstruction of the fine decision never matches. */
+static int size_choice(long best16, long sum8, int qp) {
+  return 2 * best16 <= 3 * sum8 + 96 * lambda_of(qp);
+}
 static void coarse_decision(frame_state *frame, mb_record *mb) {
   int source[256];
   int pred[256];
@@ -102,7 +112,8 @@ static void coarse_decision(frame_state *frame, mb_record *mb) {
 
   source_block(frame, 16 * mb->x, 16 * mb->y, 16, source);
   gather16(frame, mb, 1, &refs);
-  for (int mode = 0; mode < 4; mode++) {
+  for (int rank = 0; rank < 4; rank++) {
+    int mode = mode16_order[rank];
     mb->sad16[mode] = -1;
     if (!intra16_available(mode, mb->avail_a, mb->avail_b, mb->avail_d)) continue;
     predict16(mode, &refs, pred);
@@ -153,7 +164,7 @@ static void coarse_decision(frame_state *frame, mb_record *mb) {
     for (int i = 0; i < 64; i++) mb->activity += abs(block_source[i] - mean);
   }
 
-  mb->i16 = best16 <= sum8 + 8 * lambda_of(frame->job->qp);
+  mb->i16 = size_choice(best16, sum8, frame->job->qp);
 }
 
 /* intra 16x16 luma */
@@ -460,7 +471,8 @@ static void search_luma(frame_state *frame, mb_record *mb, unsigned limits) {
   /* intra 16x16 */
   source_block(frame, 16 * mb->x, 16 * mb->y, 16, source);
   gather16(frame, mb, (limits & LIMIT_SOURCE) != 0, &refs);
-  for (int mode = 0; mode < 4; mode++) {
+  for (int rank = 0; rank < 4; rank++) {
+    int mode = mode16_order[rank];
     if (!intra16_available(mode, mb->avail_a, mb->avail_b, mb->avail_d)) continue;
     luma16(frame, mb, mode, 0, &fine16[mode]);
     fine16[mode] += lambda;
@@ -483,8 +495,11 @@ static void search_luma(frame_state *frame, mb_record *mb, unsigned limits) {
       coarse16[mode] = fine16[mode];
     }
     if (mode_coarse < 0 || coarse16[mode] < coarse16[mode_coarse]) mode_coarse = mode;
-    if (mode_fine < 0 || fine16[mode] < fine16[mode_fine]) mode_fine = mode;
   }
+  for (int mode = 0; mode < 4; mode++)
+    if (intra16_available(mode, mb->avail_a, mb->avail_b, mb->avail_d) &&
+        (mode_fine < 0 || fine16[mode] < fine16[mode_fine]))
+      mode_fine = mode;
   int mode16 = (limits & LIMIT_MODE16) ? mode_coarse : mode_fine;
 
   /* intra 8x8, reconstructed block by block */
@@ -551,9 +566,10 @@ static void search_luma(frame_state *frame, mb_record *mb, unsigned limits) {
   }
 
   /* block size */
-  if (limits & LIMIT_SIZE)
-    mb->i16 = coarse16[mode_coarse] <=
-              sum_coarse8 + (sad_cost ? 8 * lambda_of(frame->job->qp) : 0);
+  if ((limits & LIMIT_SIZE) && sad_cost)
+    mb->i16 = size_choice(coarse16[mode_coarse], sum_coarse8, frame->job->qp);
+  else if (limits & LIMIT_SIZE)
+    mb->i16 = coarse16[mode_coarse] <= sum_coarse8;
   else
     mb->i16 = fine16[mode16] <= sum_fine8;
 

@@ -20,13 +20,14 @@ module alr_cd_decide
     output logic                                 o_busy
 );
 
-  localparam int unsigned LAMBDA8_W = LAMBDA_W + 3;
+  localparam int unsigned BIAS_W = LAMBDA_W + 5;
+  localparam int unsigned SIZE_W = COST_W + 1;
 
   typedef logic [SAD16_W:0] cost16_t;
 
   // macroblocks started and not yet in the output register
   logic    [ FLIGHT_W-1:0]                      flight_r;
-  logic    [LAMBDA8_W-1:0]                      lambda8_r;
+  logic    [   BIAS_W-1:0]                      bias_r;
 
   // assembly
   logic                                         gather_full_r;
@@ -42,7 +43,7 @@ module alr_cd_decide
   mb_pos_t                                      hold_pos_r;
   logic    [   BLOCKS-1:0][           2:0]      hold_count_r;
   logic    [   BLOCKS-1:0][CANDIDATES-1:0][3:0] hold_modes_r;
-  logic    [   COST_W-1:0]                      hold_cost8_r;
+  logic    [   SIZE_W-1:0]                      hold_cost8_r;
   cost16_t                                      hold_best16_r;
   logic    [          1:0]                      hold_mode16_r;
   logic    [    ACT_W-1:0]                      hold_activity_r;
@@ -80,12 +81,14 @@ module alr_cd_decide
 
   always_ff @(posedge i_clk) begin
     if (i_mb_start) begin
-      lambda8_r <= {lambda(i_jobs[i_pos.job].qp), 3'b000};
+      bias_r <= {lambda(i_jobs[i_pos.job].qp), 5'b00000};
     end
   end
 
   // assembly of the ranked blocks
-  assign cost8_base = (i_rank.blk == 2'd0) ? COST_W'(lambda8_r) : gather_cost8_r;
+  // the sum starts at 32 * lambda and is tripled in the hold stage, which gives the
+  // 3 * sum8 + 96 * lambda of the block-size rule
+  assign cost8_base = (i_rank.blk == 2'd0) ? COST_W'(bias_r) : gather_cost8_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -112,7 +115,8 @@ module alr_cd_decide
     end
   end
 
-  // best 16x16 mode, unavailable modes cost more than any sad and the lower mode wins a tie
+  // best 16x16 mode, unavailable modes cost more than any sad, ties in the order dc, vertical,
+  // horizontal, plane
   always_comb begin
     modes16                 = '0;
     modes16[I16_VERTICAL]   = gather_pos_r.avail_b;
@@ -122,16 +126,16 @@ module alr_cd_decide
     for (int m = 0; m < I16_MODES; m++) begin
       cost16[m] = {!modes16[m], gather_sad16_r[m]};
     end
-    pick_low  = (cost16[0] <= cost16[1]);
-    pick_high = (cost16[2] <= cost16[3]);
-    best_low  = pick_low ? cost16[0] : cost16[1];
-    best_high = pick_high ? cost16[2] : cost16[3];
+    pick_low  = (cost16[I16_DC] <= cost16[I16_VERTICAL]);
+    pick_high = (cost16[I16_HORIZONTAL] <= cost16[I16_PLANE]);
+    best_low  = pick_low ? cost16[I16_DC] : cost16[I16_VERTICAL];
+    best_high = pick_high ? cost16[I16_HORIZONTAL] : cost16[I16_PLANE];
     if (best_low <= best_high) begin
       best16 = best_low;
-      mode16 = {1'b0, !pick_low};
+      mode16 = pick_low ? I16_DC : I16_VERTICAL;
     end else begin
       best16 = best_high;
-      mode16 = {1'b1, !pick_high};
+      mode16 = pick_high ? I16_HORIZONTAL : I16_PLANE;
     end
   end
 
@@ -150,7 +154,7 @@ module alr_cd_decide
       hold_pos_r      <= gather_pos_r;
       hold_count_r    <= gather_count_r;
       hold_modes_r    <= gather_modes_r;
-      hold_cost8_r    <= gather_cost8_r;
+      hold_cost8_r    <= SIZE_W'(gather_cost8_r) + {gather_cost8_r, 1'b0};
       hold_best16_r   <= best16;
       hold_mode16_r   <= mode16;
       hold_activity_r <= gather_activity_r;
@@ -171,7 +175,7 @@ module alr_cd_decide
   always_ff @(posedge i_clk) begin
     if (hold_to_out) begin
       out_mb_r.pos        <= hold_pos_r;
-      out_mb_r.i16        <= (hold_best16_r <= hold_cost8_r);
+      out_mb_r.i16        <= ({hold_best16_r, 1'b0} <= hold_cost8_r);
       out_mb_r.i16_mode   <= hold_mode16_r;
       out_mb_r.cand_count <= hold_count_r;
       out_mb_r.cand_mode  <= hold_modes_r;
