@@ -182,7 +182,7 @@ Variant          MAX_WIDTH READ_OUTSTANDING Cases
 Case            Contents
 =============== ======================================================================================
 single          A 64x64 frame ending in an Intra 8x8 macroblock pushed alone, with ``o_irq`` awaited
-                and no polling, then a frame with five consecutive blocks won by the fourth
+                and no polling, then a frame with three consecutive blocks won by the fourth
                 candidate, also alone
 queue           Seven refused pushes (odd width, stride below width, unaligned address, zero slice
                 size, QP 52, chroma offset 13, nonzero byte cap), then seven jobs back to back with
@@ -338,7 +338,7 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - Requirement ``carry:10`` and the stream check
    * - Fourth candidate winning on consecutive blocks
      - ``top.basic`` (single, job ``fourth``)
-     - Requirement ``fourth:5`` and the stream check
+     - Requirement ``fourth:3`` and the stream check
    * - Full output ring for thousands of cycles, then abort and reset with bursts in flight
      - ``top.errors`` (ring_full)
      - Abort check, partial frame prefix, the job after the abort and the job after the reset
@@ -400,7 +400,7 @@ Not yet covered
 * The macroblock size limit of High profile (review 13) is not enforced by the design or checked
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
-  found in the generated content is five blocks.
+  found in the generated content, with the last macroblock Intra 8x8, is three blocks.
 * The coding efficiency against the exhaustive search is measured by ``model_ffmpeg.efficiency``
   on the model only, which the RTL matches bit for bit, and not on RTL output.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.
