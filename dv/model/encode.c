@@ -102,6 +102,7 @@ static const int mode16_order[4] = {2, 0, 1, 3};
 static int size_choice(long best16, long sum8, int qp) {
   return 2 * best16 <= 3 * sum8 + 96 * lambda_of(qp);
 }
+
 static void coarse_decision(frame_state *frame, mb_record *mb) {
   int source[256];
   int pred[256];

@@ -81,15 +81,15 @@ is reported without failing the run.
 | --- | --- | --- | --- |
 | RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.perf`) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
-| Pixel-pipeline cycles per macroblock, average | at most 64 | 108.0 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, average | at most 64 | 90.1 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, maximum | at most 96 | 158 | `make test` (`top.perf`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 0.96 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 0.97 | `make test` (`top.perf`) |
 | Four-bin range coder alone at QP 22, regular and terminate bins per coding cycle | (3 overall) | 3.40 | `make test` (`cabac_hpc.qp22`) |
 | Four-bin range coder alone at QP 22, all bins per cycle with bypass alongside | at least 3 | 4.04 | `make test` (`cabac_hpc.qp22`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 100% / 24.5% / 25.7% / 92.4% | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 100% / 15.9% / 21.8% / 96.9% | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.36% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 27 | at most 3% more, at most 0.1 dB lower | 0.56% fewer, 0.086 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -113,14 +113,14 @@ the same flow with its own file list). Hold is not meaningful before the clock t
 
 Each line is a feature not yet built, a missed target or a failing test, with its reason.
 
-- The pixel pipeline averages 108 cycles per macroblock (target 64, maximum 96) because the
+- The pixel pipeline averages 90.1 cycles per macroblock (target 64, maximum 96) because the
   interlaced, restarting decision is not built yet and the first build decides sequentially.
-- The arithmetic coder in `alr_cabac` codes one bin per cycle (0.96 bins per cycle measured,
+- The arithmetic coder in `alr_cabac` codes one bin per cycle (0.97 bins per cycle measured,
   target 3). The four-bin hybrid range coder (`alr_cabac_hpc`, stages 1 and 2) is built, timed
   and proved on its own, but it is not connected to `alr_cabac`, and stage 3 (the bypass merge
   and low update at four regular and eight bypass bins a cycle) is not built. Its throughput
   figure uses a testbench stand-in for stage 3.
-- The enable duty of `alr_cd` (100%) and `alr_cabac` (92.4%) at QP 37 is above 70%. Both units
+- The enable duty of `alr_cd` (100%) and `alr_cabac` (96.9%) at QP 37 is above 70%. Both units
   keep their clocks while they hold output that downstream has not taken.
 - Rate control (frame target, row QP, activity QP) and the hard byte cap are not built. A
   nonzero BYTE_CAP is refused at push, and every macroblock uses the job's QP, so a nonzero
