@@ -98,10 +98,11 @@ initial QP of rate control) from the table under Fine decision::
     Intra 16x16 is chosen when 2 * best16 <= 3 * sum8 + 96 * lambda(QPJ)
 
 The factor 3/2 on ``sum8`` allows for the source references of the 8x8 blocks, which make their
-SAD lower than the cost that the fine decision later finds on reconstructed ones, and for the
-weak match between SAD and SATD on periodic texture. The ``96 * lambda`` term stands for the
-mode bits of the four 8x8 blocks. Both constants were fitted on the fit half of the model's
-efficiency cases (see the reference model's Coding efficiency section).
+SAD lower than it is on the reconstructed references of the fine decision, and for the weak
+match between SAD and SATD on periodic texture. The ``96 * lambda`` term is a bias towards
+Intra 16x16 that covers the mode bits of the four 8x8 blocks and grows with QP. Both constants
+were chosen from a grid evaluated on the fit set of the model's efficiency cases (see the
+reference model's Coding efficiency section).
 
 For Intra 16x16 the chosen mode is the available mode with the lowest ``SAD16``. A tie is won
 by the first mode in the order DC (2), vertical (0), horizontal (1), plane (3), because the DC
