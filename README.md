@@ -128,6 +128,9 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - The coding-efficiency targets are met over all 32 cases of the model's case file. On the
   `check` half alone, on which the block-size constants were not fitted, the loss at QP 51 is
   0.213 dB, above 0.1 dB (reference model, Coding efficiency).
+- Under the current block-size rule the longest run of Intra 8x8 blocks won by their fourth
+  candidate found in the generated content, with the frame ending in Intra 8x8, is three blocks,
+  so `top.basic` (job `fourth`) requires a run of three.
 - The High-profile limit of 3,200 bits per macroblock is not enforced (design review case 13).
 - The slice count is not checked against the level's limit on slices per picture, so a small
   slice size on a large frame can break the level the SPS names.
