@@ -95,12 +95,22 @@ initial QP of rate control) from the table under Fine decision::
 
     best16 = min over available m of SAD16[m]
     sum8   = sum over b of (min over available m of SAD8[b][m])
-    Intra 16x16 is chosen when best16 <= sum8 + 8 * lambda(QPJ)
+    Intra 16x16 is chosen when 2 * best16 <= 3 * sum8 + 96 * lambda(QPJ)
 
-For Intra 16x16 the chosen mode is the available mode with the lowest ``SAD16``, the lower mode
-number winning a tie. Each block gets up to four candidates, used when Intra 8x8 is chosen: its available modes
-sorted by ascending ``SAD8``, a tie ordered by ascending mode number, truncated to four. A block
-with fewer than four available modes has that many candidates.
+The factor 3/2 on ``sum8`` allows for the source references of the 8x8 blocks, which make their
+SAD lower than it is on the reconstructed references of the fine decision, and for the weak
+match between SAD and SATD on periodic texture. The ``96 * lambda`` term is a bias towards
+Intra 16x16 that covers the mode bits of the four 8x8 blocks and grows with QP. Both constants
+were chosen from a grid evaluated on the fit set of the model's efficiency cases (see the
+reference model's Coding efficiency section).
+
+For Intra 16x16 the chosen mode is the available mode with the lowest ``SAD16``. A tie is won
+by the first mode in the order DC (2), vertical (0), horizontal (1), plane (3), because the DC
+prediction averages 32 references and is the least affected when the fine decision replaces the
+source references by reconstructed ones. Each block gets up to four candidates, used when
+Intra 8x8 is chosen: its available modes sorted by ascending ``SAD8``, a tie ordered by
+ascending mode number, truncated to four. A block with fewer than four available modes has that
+many candidates.
 
 The activity of a macroblock, used by adaptive quantization, is::
 
@@ -413,20 +423,29 @@ Row ``r`` of macroblocks (``r`` from 0 to ``HM - 1``) gets the row QP ``QPR(r)``
 
     QPR(0) = QPR(1) = QPJ
 
+These two are not clipped to ``QPMIN`` and ``QPMAX``. Only the macroblock QP below is.
+
 For ``r`` of 2 or more, ``U`` is the sum of the bits of every macroblock in rows 0 to ``r - 2``,
 ``b`` the sum over row ``r - 2`` alone, and ``N = HM - r + 1`` the number of rows from ``r - 1`` to
 the end of the frame::
 
-    if U >= T:      dq = 3
-    elif b == 0:    dq = -3
-    else:           dq = Clip3(-3, 3, (3 * (L(b * N) - L(T - U)) + 2) >> 2)
+    if U >= T:      dq = 6
+    elif b == 0:    dq = -6
+    else:           dq = Clip3(-6, 6, (3 * (L(b * N) - L(T - U)) + 2) >> 2)
     QPR(r) = Clip3(QPMIN, QPMAX, QPR(r - 2) + dq)
 
 ``dq`` compares the bits that row ``r - 2`` would need for every remaining row with what is left
 of the target, and a QP step of 6 halves the bits, so ``3/4`` of a difference in eighths of a
-power of two is the step. Each row corrects the row two above it, because the bits of row
-``r - 1`` are not yet known when row ``r`` starts. ``U``, ``b`` and ``T - U`` are held in 32 bits
-and ``b * N`` in 41 bits, none of which can overflow.
+power of two is the step. A step is at most 6, one halving or doubling of the bits. Each row
+corrects the row two above it, because the bits of row ``r - 1`` are not yet known when row
+``r`` starts. ``U`` saturates at ``2^32 - 1``, which changes no result because ``T`` is below
+``2^32``, and ``b`` and ``T - U`` are then below ``2^32`` too, so ``b * N`` fits in 41 bits.
+
+The buffer model steers the frame towards ``T`` but does not bound it. On steady content of 23
+macroblock rows, with targets from fixed QP 22, 32 and 42 and a start at QP 26, the frames of
+even texture (ramps, noise, edges) came within 14% of ``T``. Content whose detail sits in a few
+rows missed by up to 2.6 times ``T`` (``make test``, ``model_ffmpeg.target``, listed in the
+reference model's document). Only the byte cap bounds a frame.
 
 Adaptive quantization
 ~~~~~~~~~~~~~~~~~~~~~

@@ -16,6 +16,7 @@ Source         Contents
 ============== ==================================================================================
 main.c         Command line, source padding, parameter sets, slice headers, slice loop, traces
 encode.c       Coarse decision, fine decision, chroma mode, reconstruction, exhaustive search
+rc.c           Macroblock QP: fixed, from a QP file, or from rate control
 predict.c      Intra 8x8 reference filtering and prediction, Intra 16x16 and chroma prediction
 transform.c    Forward and inverse transforms, quantization, scaling, SATD, scans, lambda table
 syntax.c       Macroblock layer, residual blocks, binarization and context index selection
@@ -38,14 +39,21 @@ Building and running
 Option                        Default Meaning
 ============================= ======= ========================================================
 ``--width W``, ``--height H``         Frame size in pixels, both even
-``--qp Q``                            Fixed QP of every macroblock, 0 to 51
+``--qp Q``                            QP field of the job (QPJ), 0 to 51
 ``--slice-mbs S``                     Slice size in macroblocks, at least 1
+``--rc-enable 0|1``           0       RC_ENABLE, 1 turns rate control on
+``--target-bits T``           0       TARGET_BITS, 0 to 2^32 - 1
+``--qp-min Q``                0       QP_MIN, 0 to 63 (at most ``--qp-max`` with rate control)
+``--qp-max Q``                51      QP_MAX, 0 to 63 (at most 51 with rate control)
+``--aq-strength S``           0       AQ_STRENGTH, 0 to 7
+``--qp-file QPS.txt``                 QP of every macroblock from a file, instead of QPJ
 ``--chroma-offset C``         0       ``chroma_qp_index_offset``, -12 to 12
 ``--deblock-disable 0|1``     0       1 sets ``disable_deblocking_filter_idc`` to 1
 ``--level L``                 62      ``level_idc`` of the SPS (the reset value of LEVEL_IDC)
 ``--idr-pic-id 0|1``          0       ``idr_pic_id`` of the first frame
 ``--cabac-zero-words 0|1``    1       Pad pictures that exceed the bin count bound (see below)
 ``--exhaustive``              off     Exhaustive mode search instead of the two decisions
+``--limit LIST``              none    Search with the listed coarse-stage limits (see below)
 ``--in SRC.nv12``                     Source frames
 ``--frames N``                all     Number of frames to code
 ``--out STREAM.264``                  Annex B stream
@@ -53,6 +61,16 @@ Option                        Default Meaning
 ``--recon-padded RECONP.yuv``         Reconstruction at the coded size
 ``--trace DIR``                       Trace folder, created when missing
 ============================= ======= ========================================================
+
+The job options take the values of the job registers of the same names (see the interface
+manual), and the model refuses a combination that a push refuses. Without ``--rc-enable 1`` or
+``--qp-file`` every macroblock uses QPJ.
+
+A QP file holds decimal QPs from 0 to 51 separated by white space, one per macroblock in raster
+order, either for one frame, which then applies to every frame, or for every frame in turn. It
+cannot be combined with rate control. QPJ still sets the lambda of the coarse decision, as it
+does in the design. The file lets a test drive any QP pattern through ``mb_qp_delta``, the slice
+QP and ``QP_pred``.
 
 SRC.nv12 holds N frames of NV12 with a stride equal to the width: W x H luma bytes, then
 W x H / 2 bytes of interleaved Cb, Cr pairs. Both reconstruction files are planar I420 (Y, then
@@ -98,6 +116,7 @@ File                Contents
 ``coef_f.txt``      One line per macroblock with its levels in the coefficient buffer layout
 ``bins_f.txt``      Every bin in coding order, with slice and macroblock markers
 ``slice_f_k.bin``   The CABAC data of slice ``k`` alone
+``rows_f.txt``      One line per macroblock row: row, row QP, ``dq`` and the row's bits
 =================== =============================================================================
 
 Every line of the text files is a list of decimal integers separated by single spaces, in
@@ -200,6 +219,60 @@ four blocks plus lambda(QP) times one mode bit. Intra 16x16 is chosen when its b
 most the sum of the four block costs. The chroma mode, quantization and syntax are those of the
 normal mode, and the stream decodes to the reconstruction exactly as in the normal mode.
 
+``--limit`` runs the same search with some of the design's coarse-stage limits put back, so that
+the cost of each can be measured on its own. ``LIST`` is ``none`` or a comma-separated list of
+the names below. With all five the stream equals that of the normal mode bit for bit.
+
+=========== =====================================================================================
+Limit       Effect
+=========== =====================================================================================
+``size``    The block size is chosen from the coarse costs, by the rule of the encoding rules when
+            ``sad`` is also given, otherwise by ``best16 <= sum8`` on the coarse costs
+``four``    Only the four 8x8 modes with the lowest coarse cost reach the fine decision, in that
+            order
+``mode16``  The Intra 16x16 mode is the one with the lowest coarse cost
+``source``  The coarse costs use source pixels for the left and internal references
+``sad``     The coarse cost is SAD without mode bits
+=========== =====================================================================================
+
+Without ``sad`` the coarse cost is the fine-decision cost (SATD plus ``lambda(QP)`` times the
+mode bits, one bit for Intra 16x16). Without ``source`` the coarse costs of a block are taken on
+the reconstruction of the Intra 8x8 search, block by block. A limit acts only through the three
+choices (``size``, ``four``, ``mode16``), so ``source`` and ``sad`` alone change nothing. Lambda,
+the mode-bit estimate of the fine decision, the quantizer and the chroma decision are the same
+functions on both sides.
+
+Macroblock QP
+-------------
+
+``rc.c`` gives every macroblock its QP in raster order, after the coarse decision has produced
+its activity and before the fine decision, which already uses that QP for its lambda. With
+``--qp-file`` the QP is read from the list, without rate control it is QPJ, and with
+``--rc-enable 1`` it follows the section Rate control of the Encoding rules. The slice loop
+writes the slice header and initializes the contexts only once the slice's first macroblock has
+its QP, because that QP is the slice QP. ``mb_qp_delta`` and ``QP_pred`` then follow the
+Macroblock layer rules, so an Intra 8x8 macroblock whose coded block pattern is 0 sends nothing
+and passes ``QP_pred`` on to the next macroblock.
+
+Rate control adds each macroblock's bits to its row as soon as the macroblock is coded. The row
+QP of row ``r`` is formed when its first macroblock asks for a QP, from the exact bits of rows 0
+to ``r - 2``, and the model stops with an error if any of those bits are missing. Nothing in the
+model depends on when a count would arrive in the design. ``rows_f.txt`` records the row QP
+``QPR(r)``, the step ``dq`` (0 for rows 0 and 1) and the bits of every row.
+
+The same functions are compiled into the rate-control unit test through DPI-C, where they give
+the expected QP of every macroblock (see ``dv/unit/rc``).
+
+Readings of the rules
+~~~~~~~~~~~~~~~~~~~~~
+
+Two points of the Rate control rules are settled as follows in the model:
+
+* Adaptive quantization applies only with RC_ENABLE 1. With RC_ENABLE 0 every macroblock uses
+  QPJ whatever AQ_STRENGTH holds, as the section Quantization parameters states.
+* ``U`` is held in 64 bits. The rules let it saturate at 2^32 - 1, which gives the same steps
+  because ``T`` is below 2^32.
+
 Test content
 ------------
 
@@ -238,10 +311,12 @@ chroma mode is exercised.
 Acceptance against ffmpeg
 -------------------------
 
-The unit test ``model_ffmpeg`` (``make test BUILD=build/model TESTS=model_ffmpeg``) runs every
-line of ``dv/tests/cases/model_ffmpeg.txt`` at QP 12, 22, 27, 37 and 51, with deblocking
+The ``default`` variant of the unit test ``model_ffmpeg``
+(``make test BUILD=build/model TESTS='^model_ffmpeg\.default'``) runs every plain line of
+``dv/tests/cases/model_ffmpeg.txt`` at QP 12, 22, 27, 37 and 51, with deblocking
 disabled and enabled. A line gives the content, the size, the number of frames, the slice size
-(0 for one slice per frame) and the chroma QP offset. The cases cover every content, sizes from
+(0 for one slice per frame), the chroma QP offset and the case set (``fit`` or ``check``, see
+Coding efficiency). The cases cover every content, sizes from
 16x16 to 1920x1080 including sizes that are not multiples of 16 (50x38 and 1928x8), slices of
 one macroblock, of a few and of the whole frame, and chroma offsets of -12, 0 and 12. The
 ``prepare`` script does the work in parallel and writes ``result.txt``, which the testbench
@@ -276,16 +351,123 @@ result      ``ok``, or the failure of either deblocking setting
 =========== ==========================================================================
 
 A summary per QP follows, with the total bytes of both modes over all cases (padding excluded)
-and the mean loss. Over the 32 cases of the case file it gave:
+and the mean loss. It is printed for information. The targets are checked by the efficiency
+variant below.
 
-=== ======== ========== ========== =========
-QP  Normal   Exhaustive More bits  Loss (dB)
-=== ======== ========== ========== =========
-12  214,616  212,996    0.8%       -0.02
-22  140,169  138,794    1.0%       0.06
-27  108,887  108,043    0.8%       0.51
-37  59,937   59,544     0.7%       0.69
-51  28,892   27,572     4.8%       0.41
-=== ======== ========== ========== =========
+Coding efficiency
+-----------------
 
-The efficiency figures are printed for information and do not decide the result of the test.
+The efficiency variant (``JOBS=2 TESTS='^model_ffmpeg\.efficiency$' make test``) runs every case
+at every test QP with deblocking disabled and without padding, in the normal mode, in the
+exhaustive search and with the limit sets of the table below. The figures of a QP are taken over
+all frames of the cases at that QP. The bit figure is the total stream size of a mode over the
+exhaustive search's total, less one, and the loss is the mean over the cases of the exhaustive
+search's PSNR Y minus that of the mode. A negative figure means the mode did better than the
+search. The variant fails when the chroma reconstruction of any row differs from that of the
+exhaustive search, when the run with all five limits differs from the normal stream, or when
+the normal mode spends more than 3% more bits or loses more than 0.1 dB at any QP over all cases.
+
+Every case belongs to one of two sets in the case file. The constants of the block-size rule were
+chosen on the ``fit`` set (15 cases) and are reported on the ``check`` set (17 cases) as well.
+
+The table gives, for each QP, the bits above the exhaustive search in percent and the PSNR Y
+loss in dB, over all 32 cases. The first rows put back one limit, or the reference and cost of
+all three choices, and the last rows lift one limit from the design.
+
+========== =================== ============= ============= ============= ============= ==============
+Row        Limits              QP 12         QP 22         QP 27         QP 37         QP 51
+========== =================== ============= ============= ============= ============= ==============
+design     all five            -0.36 -0.137  -0.18 -0.057  -0.56 -0.086  0.82 -0.112   1.36 0.067
+size       size,source,sad     -0.60 -0.198  -0.50 -0.171  -1.01 -0.128  0.07 -0.220   -0.39 0.039
+four       four,source,sad     -0.29 -0.027  -0.37 0.008   -0.32 -0.029  -0.01 -0.028  0.12 -0.046
+mode16     mode16,source,sad   0.06 0.000    0.09 0.036    0.74 0.026    0.31 0.052    1.44 0.048
+source     size,four,mode16,   0.05 0.009    0.08 0.044    0.18 0.221    0.25 0.315    1.44 0.416
+           source
+sad        size,four,mode16,   -0.42 -0.144  -0.26 -0.086  0.03 -0.089   0.70 0.021    0.81 0.047
+           sad
+no-size    four,mode16,        0.16 0.006    0.13 0.067    0.82 0.030    0.61 0.052    1.70 -0.029
+           source,sad
+no-four    size,mode16,        -0.50 -0.153  -0.31 -0.094  -0.69 -0.095  0.65 -0.135   1.23 0.105
+           source,sad
+no-mode16  size,four,          -0.46 -0.183  -0.37 -0.134  -0.89 -0.119  0.26 -0.199   -0.36 0.003
+           source,sad
+========== =================== ============= ============= ============= ============= ==============
+
+The chroma reconstruction was equal to that of the exhaustive search in every run, so the chroma
+decision does not differ between the two sides. Lambda and the mode-bit estimate of the fine
+decision are shared with the exhaustive search and cost nothing against it on their own.
+Checkerboards and flat fields are the cases most sensitive to the block-size rule, because SAD
+and SATD rank a periodic residual very differently and because the source references of the
+internal 8x8 blocks hide the reconstruction error of the block they come from.
+
+The design against the exhaustive search by case set:
+
+===== ===== ============= ============= ============= ============= =============
+Set   Cases QP 12         QP 22         QP 27         QP 37         QP 51
+===== ===== ============= ============= ============= ============= =============
+all   32    -0.36 -0.137  -0.18 -0.057  -0.56 -0.086  0.82 -0.112   1.36 0.067
+fit   15    -2.07 0.022   -2.45 0.037   -2.97 -0.053  -2.52 -0.145  -1.55 -0.099
+check 17    0.07 -0.277   0.41 -0.140   0.12 -0.114   2.03 -0.084   2.35 0.213
+===== ===== ============= ============= ============= ============= =============
+
+Both targets are met over all cases at every QP. On the check set alone the loss at QP 51 is
+0.213 dB, above 0.1 dB. It comes from several small frames that each lose 0.4 to 0.6 dB (both
+vertical ramps, the three small ``testsrc2`` frames and ``mandelbrot`` at 64x64).
+
+Rate-controlled runs
+--------------------
+
+The ``target`` variant (``make test TESTS='^model_ffmpeg\.target'``) runs the lines of the case
+file that start with ``target`` or ``qps``, all with deblocking disabled. A ``target`` line gives
+the content, the size, the number of frames, the slice size, QPJ, QPMIN, QPMAX and three
+targets, each in bits per macroblock or as ``qN``, the macroblock bits of the same frame coded
+at fixed QP ``N``. Each line runs at every target with AQ strength 0 and 4, on a source that
+repeats frame 0 of the content. A ``qps`` line gives the content, the size, the number of
+frames, the slice size and a seed, from which the script draws a QP file with values of 0, 51
+and random QPs.
+
+=================== =============================================================================
+Run                 Check
+=================== =============================================================================
+Both                ffmpeg decodes the stream to the reconstruction byte for byte and without
+                    error under ``-err_detect explode``
+Both                The slice QP in the bin trace equals the QP of the slice's first macroblock
+``target``          Every macroblock QP and row QP equals a second implementation of the rules
+                    in the script, computed from the traced activity and bits
+``target``          Every frame of the run has the same macroblock bits
+``qps``             Every macroblock QP equals the QP file
+All runs together   At least one nonzero ``mb_qp_delta``, one wrapped into -26 to 25, and one
+                    uncoded Intra 8x8 macroblock whose own QP differs from ``QP_pred``
+=================== =============================================================================
+
+The table that the script prints gives, for every run, the frame's macroblock bits against the
+target, the frame's bytes and the range of macroblock QPs. The cases cover ramps, noise, edges,
+mandelbrot, testsrc2 and smptebars, slices of one macroblock, of a few and of the whole frame,
+a QP range of 20 to 30 with QPJ below it, and targets that rate control cannot reach.
+
+Because nothing is carried from one frame to the next, every frame of a run of identical frames
+is coded the same way. The accuracy of the buffer model on steady content is therefore the error
+of one frame. The ``qN`` lines measure it at 320x368 (23 macroblock rows) from QPJ 26, with the
+three targets taken from fixed QP 22, 32 and 42. The last run of
+``make test TESTS='^model_ffmpeg\.target'`` gave, as macroblock bits against the target:
+
+=========== ======================== ========================
+Content     AQ 0, mean and worst     AQ 4, mean and worst
+=========== ======================== ========================
+hramp       6.8%, +14.0%             6.8%, +14.0%
+vramp       2.0%, +3.5%              2.6%, +4.2%
+uniform     0.0%, -0.1%              0.2%, -0.3%
+gaussian    0.2%, +0.3%              0.2%, -0.3%
+edges       7.1%, +9.1%              5.2%, +9.8%
+mandelbrot  36.6%, +96.4%            28.6%, +72.1%
+testsrc2    15.9%, +45.3%            12.6%, +33.5%
+smptebars   120.9%, +160.7%          85.2%, +94.3%
+All         23.7%, +160.7%           17.7%, +94.3%
+=========== ======================== ========================
+
+The mean is that of the absolute errors. Content of even texture lands within about 14% of the
+target. Content whose detail is concentrated in part of the frame overshoots, because each row
+projects the bits of the row two above it over the rest of the frame and moves at most 6 QP per
+two rows. smptebars changes little in size between QP 22 and 42, so its targets are out of
+reach from QPJ 26. These figures are printed for information and do not decide the result of
+the test.

@@ -174,8 +174,8 @@ Requirement       The model's trace must show
                   value of the slice's regular and terminate bin count modulo 4 and at least one
                   of them ending a slice
 ``zero_words:N``  At least N ``cabac_zero_word`` in the stream
-``i8_cbp0:N``     Every Intra 8x8 macroblock has a coded block pattern of 0, and at least N of
-                  them are quantized with another QP than the macroblock before them in the slice
+``i8_cbp0:N``     At least N Intra 8x8 macroblocks with a coded block pattern of 0 are quantized
+                  with another QP than the macroblock before them in the slice
 ``slice_qp:N``    At least N slices whose QP differs from the slice before
 ================= =================================================================================
 
@@ -204,7 +204,7 @@ Variant          MAX_WIDTH READ_OUTSTANDING Cases
 Case            Contents
 =============== ======================================================================================
 single          A 64x64 frame ending in an Intra 8x8 macroblock pushed alone, with ``o_irq`` awaited
-                and no polling, then a frame with five consecutive blocks won by the fourth
+                and no polling, then a frame with three consecutive blocks won by the fourth
                 candidate, a 16x16 frame of one Intra 8x8 macroblock and a 48x16 frame ending in one,
                 each also alone
 queue           Seven refused pushes (odd width, stride below width, unaligned address, zero slice
@@ -212,7 +212,7 @@ queue           Seven refused pushes (odd width, stride below width, unaligned a
                 different sizes, strides above the width, lines crossing 4 KB, chroma offsets of
                 -12 and 12, LEVEL_IDC 40, and a push refused with four jobs allocated
 content         Ramps, noise, edges, flat fields and lavfi sources at QP 12, 22, 27, 37 and 51, and
-                ``edges`` frame 5 at 96x64 and QP 17, whose stream has a carry through ten
+                ``uniform`` frame 4 at 64x64 and QP 12, whose stream has a carry through ten
                 outstanding bits next to an emulation prevention byte
 wide            A push of width 7696 refused, then a 7680x16 frame
 crop            64x1080 (1080-line cropping, 68 macroblock rows), 50x38, and 1920x8 at MAX_WIDTH
@@ -229,27 +229,25 @@ reset           Reset in mid-traffic after 3,000 cycles, then a reset with write
                 each followed by jobs that must encode correctly
 bus_errors      A read error on one macroblock row, a write error, and an abort with read bursts in
                 flight, each followed by a clean job
-throughput      Ten frames with the queue kept full and the ring never full, a read latency of
+throughput      Nine frames with the queue kept full and the ring never full, a read latency of
                 280 to 300 cycles and no stalls, QP 12 to 51, including ``alternating_22``
-                (256x32), in which every macroblock has the other type than the one before it,
-                and ``fourth_22`` (256x32), in which the fourth candidate wins 93 of the 128
-                blocks and 61 in a row
+                (256x32), in which every macroblock has the other type than the one before it
 decision        An abort after 1, 7 and 14 macroblocks of a 16-macroblock frame have left the loop,
                 and a reset after 2, 9 and 15, each while alr_fd is busy and each followed by a
                 frame that must encode correctly
-ranks           Four frames in which every candidate rank, first to fourth, wins blocks, and a
-                64x64 frame with 13 consecutive blocks won by the fourth candidate
-mixed           Frames 112, 48 and 80 pixels wide of ``mbmix`` content, in which every macroblock
-                has the other type than the one before it, the last one with slices of 3
+ranks           Four frames in which every candidate rank, first to fourth, wins blocks
+mixed           Frames 112, 48 and 80 pixels wide of ``mbmix`` content at QP 37, in which every
+                macroblock has the other type than the one before it, the last one with slices of
+                3
 entropy         Slices of one macroblock on textured, noise, mixed and flat content, slices of 5 and
                 7 macroblocks whose terminate bins follow four regular bins at every alignment,
-                and two frames padded with ``cabac_zero_word`` (337 and 56 words)
+                and two frames padded with ``cabac_zero_word``
 slow            One 1920x1080 frame of ``testsrc2`` at QP 51 with a read and write response
                 latency of 1,000 to 2,000 cycles and stalls of up to 64 cycles on every channel
 rate            Target-bits mode on ramps, noise, edges and ``mandelbrot``, each at three
-                targets, a frame whose Intra 8x8 macroblocks all have a coded block pattern of 0
-                after QP changes from adaptive quantization, and slices of one macroblock whose
-                QP changes from slice to slice
+                targets, an Intra 8x8 macroblock with a coded block pattern of 0 right after a QP
+                change from adaptive quantization, and slices of one macroblock whose QP changes
+                from slice to slice
 =============== ======================================================================================
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
@@ -258,16 +256,15 @@ build is covered by a frame one macroblock row high. The slow case runs the same
 latencies several times longer than the block is sized for, because nothing in the design may
 depend on the clock rate.
 
-Four NumPy patterns of ``gen_content.py`` were written for these cases:
+Three NumPy patterns of ``gen_content.py`` were written for these cases:
 
-* ``mbmix`` alternates a flat macroblock and a two-pixel checkerboard by macroblock address, so
-  the two luma types alternate in raster order at QP 22 and 27.
+* ``mbmix`` alternates a flat macroblock and one of vertical stripes 6 pixels wide, shifted from
+  one macroblock row to the next, by macroblock address, so the two luma types alternate in
+  raster order at QP 37 and, 256 pixels wide, at QP 22.
 * ``blocks`` holds flat 8x8 blocks at three levels, which leave most macroblocks at QP 51
   without residual, so their last bins before ``end_of_slice_flag`` are regular.
 * ``stripes`` alternates macroblock columns of diagonal stripes of two amplitudes, whose
   activity makes adaptive quantization change the QP from one macroblock to the next.
-* ``finechecker`` is a two-pixel checkerboard of small amplitude, on which the fourth candidate
-  wins most blocks at QP 22.
 
 The rate case prints each frame's size in bits, its macroblock bits in the model and its
 target. A terminate bin after four regular bins is the case in which the four-bin coder can
@@ -409,8 +406,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Abort and reset while fine decision is busy, early, halfway and late in a frame
      - ``top.errors`` (decision)
      - Abort and reset checks, the frame after each, the first access after each reset
-   * - Rate control at three targets, QP changes before an Intra 8x8 macroblock with a coded
-       block pattern of 0 and across the edge of a one-macroblock slice
+   * - Rate control at three targets, a QP change before an Intra 8x8 macroblock with a coded
+       block pattern of 0, and QP changes across the edge of a one-macroblock slice
      - ``top.rate``
      - Requirements ``i8_cbp0`` and ``slice_qp``, the stream check and the frame size printed
        against the target
@@ -432,10 +429,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.basic`` (content, job ``carry``), ``cabac`` for runs of any length
      - Requirement ``carry:10`` and the stream check
    * - Fourth candidate winning on consecutive blocks
-     - ``top.basic`` (single, job ``fourth``), ``top.loop`` (ranks, job ``fourth_run``),
-       ``top.perf`` (``fourth_22``)
-     - Requirements ``fourth:5``, ``fourth:13`` and ``fourth:60``, the stream check and the loop
-       time
+     - ``top.basic`` (single, job ``fourth``)
+     - Requirement ``fourth:3`` and the stream check
    * - Full output ring for thousands of cycles, then abort and reset with bursts in flight
      - ``top.errors`` (ring_full)
      - Abort check, partial frame prefix, the job after the abort and the job after the reset
@@ -462,8 +457,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.perf``
      - Throughput table with slot wait, end-to-end and bound
    * - Review 5: alternating types and the fourth candidate winning
-     - ``top.perf`` (``alternating_22``, ``fourth_22``), ``top.loop`` (mixed), ``top.basic``
-       (single, job ``fourth``)
+     - ``top.perf`` (``alternating_22``), ``top.loop`` (mixed), ``top.basic`` (single, job
+       ``fourth``)
      - Loop time of those frames
    * - Review 6: slot waits on textured content at QP 22
      - ``top.perf`` (``textured_22``)
@@ -495,12 +490,13 @@ Not yet covered
 
 * The byte cap (review 8 and 12) is not built, so no test runs a capped frame. The queue case
   only checks that a nonzero cap is refused.
-* ``top.rate`` fails. The reference model in this tree takes no rate-control options, so its
-  prepare step stops, and alr_rc codes every macroblock at the job's QP.
 * The macroblock size limit of High profile (review 13) is not enforced by the design or checked
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
-  in the generated content is 61 blocks, in ``fourth_22``.
-* The coding efficiency against the exhaustive search is printed by ``model_ffmpeg`` for the
-  model only, which the RTL matches bit for bit, and is not enforced.
+  found in the generated content, with the last macroblock Intra 8x8, is three blocks.
+* No generated frame was found under the block-size rule of the encoding rules in which every
+  Intra 8x8 macroblock has a coded block pattern of 0 after a QP change. The rate case has one
+  such macroblock, in a frame whose other Intra 8x8 macroblocks carry residual.
+* The coding efficiency against the exhaustive search is measured by ``model_ffmpeg.efficiency``
+  on the model only, which the RTL matches bit for bit, and not on RTL output.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.

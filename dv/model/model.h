@@ -5,10 +5,20 @@
 #include <stdint.h>
 #include <stdio.h>
 
+#include "rc.h"
+
 #define CTX_COUNT 460
 #define LUMA_LEVELS 256
 #define CHROMA_LEVELS 128
 #define UNUSED_MODE 15
+
+/* coarse-stage limits that the search mode can put back one at a time */
+#define LIMIT_SIZE 1u
+#define LIMIT_FOUR 2u
+#define LIMIT_MODE16 4u
+#define LIMIT_SOURCE 8u
+#define LIMIT_SAD 16u
+#define LIMIT_ALL 31u
 
 enum block_category {
   CAT_LUMA_DC = 0,
@@ -65,6 +75,11 @@ typedef struct {
   int height_mbs;
   int frame_mbs;
   int qp;
+  int rc_enable;
+  uint32_t target_bits;
+  int qp_min;
+  int qp_max;
+  int aq_strength;
   int slice_mbs;
   int chroma_offset;
   int deblock_disable;
@@ -72,6 +87,7 @@ typedef struct {
   int idr_pic_id;
   int zero_words;
   int exhaustive;
+  unsigned limits;
 } job_config;
 
 typedef struct {
@@ -130,6 +146,7 @@ typedef struct {
   picture source;
   picture recon;
   mb_record *mbs;
+  rate_control *rc;
 } frame_state;
 
 /* transforms and quantization */

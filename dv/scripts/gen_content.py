@@ -53,7 +53,9 @@ def checker(width, height, frame, rng):
 
 def macroblock_mix(width, height, frame, rng):
     y, x = np.mgrid[0:height, 0:width]
-    texture = np.where(((x // 2) + (y // 2)) % 2 == 0, 158, 98)
+    stripes = np.where(((x % 16) // 6 + y // 16) % 2 == 0, 170, 86)
+    edge = np.where((y // 2) % 2 == 0, 170, 86)
+    texture = np.where(x % 16 == 15, edge, stripes)
     address = (y // 16) * ((width + 15) // 16) + x // 16
     return np.where(address % 2 == 1, texture, 128)
 
@@ -68,11 +70,6 @@ def stripes(width, height, frame, rng):
     falling = 128 + 6 * (((x + y) // 2) % 2)
     rising = 128 + 18 * (((x - y) // 2) % 2)
     return np.where((x // 16) % 2 == 0, falling, rising)
-
-
-def fine_checker(width, height, frame, rng):
-    y, x = np.mgrid[0:height, 0:width]
-    return np.where(((x // 2) + (y // 2)) % 2 == 0, 132, 124)
 
 
 def flat(level):
@@ -110,7 +107,6 @@ NUMPY = {
     "mbmix": (macroblock_mix, flat(128), checker),
     "blocks": (block_levels, flat(128), flat(128)),
     "stripes": (stripes, flat(128), flat(128)),
-    "finechecker": (fine_checker, flat(128), checker),
 }
 
 CONTENTS = tuple(NUMPY) + LAVFI

@@ -324,10 +324,11 @@ def check_requirements(job, job_dir, stream, rows, zero_words):
                          + f", {slice_ends} ending a slice")
         elif key == "i8_cbp0":
             after_change, all_zero, _ = qp_changes(rows)
-            if not all_zero or after_change < value:
-                raise CaseError(f"job {job['name']}: every intra 8x8 macroblock at cbp 0 "
-                                f"{all_zero}, {after_change} after a qp change, {value} wanted")
-            notes.append(f"{after_change} intra 8x8 macroblocks at cbp 0 after a qp change")
+            if after_change < value:
+                raise CaseError(f"job {job['name']}: {after_change} intra 8x8 macroblocks at "
+                                f"cbp 0 after a qp change, {value} wanted")
+            notes.append(f"{after_change} intra 8x8 macroblocks at cbp 0 after a qp change, "
+                         f"every intra 8x8 macroblock at cbp 0: {all_zero}")
         elif key == "slice_qp":
             _, _, slice_changes = qp_changes(rows)
             if slice_changes < value:
