@@ -53,8 +53,8 @@ Port                    Dir  Description
 ``i_mb_ready``          in   ``alr_rc`` takes it in this cycle
 ``i_flush``             in   Drop all work and return to idle
 ``o_idle``              out  No macroblock, row or read held
-``o_busy``              out  Clock enable, high when ``o_idle`` is low or any input valid is
-                             high
+``o_busy``              out  Clock enable, high in a cycle in which a register of the unit
+                             changes (see Clock gating)
 ======================= ==== ===============================================================
 
 The unit does not depend on the read latencies of ``alr_fetch`` and ``alr_nbr``. It takes any
@@ -232,6 +232,62 @@ the longest interval, which was 36 cycles (33.9 on average) when the testbench r
 ``+rb_latency=8``. The unit also waits when a top-line read waits for its commit, which
 happens in frames one or two macroblocks wide or when the loop lags by more than a row.
 
+Clock gating
+------------
+
+``o_busy`` is high only in cycles in which some register of the unit changes. It is the OR of
+the terms below, and it is low while the unit only waits: for a row token it cannot yet take,
+for a row buffer or top-line grant, for read data, for a top-line read that ``alr_nbr`` holds
+until its commit, and for ``alr_rc`` to take a macroblock.
+
+=================== ============================================================================
+Module              Terms
+=================== ============================================================================
+``alr_cd_load``     A row token taken, the first cycle of a load, a row buffer or top-line
+                    request accepted, read data taken, the block-sum stage, the end of a load,
+                    the row release pulse
+``alr_cd_mbprep``   A start, or a valid in any of the seven stages
+``alr_cd_blkprep``  A start, or a valid in either stage
+``alr_cd_engine``   A row issued, a valid in stages P to C, the block, macroblock and start
+                    pulses
+``alr_cd_rank``     A valid in either stage
+``alr_cd_decide``   The assembly register moving to the hold register, the hold register moving
+                    to the output register, or the output taken (``o_mb_valid`` and
+                    ``i_mb_ready``)
+=================== ============================================================================
+
+While the clock is stopped every register keeps its value, so the loaded halves, the reference
+sets and the assembly, hold and output registers need no clock to hold a macroblock. A waiting
+transfer completes as follows. The ready or valid that completes it (``i_mb_ready``,
+``i_rb_ready``, ``i_nbr_ready``, ``i_row_valid``, ``i_rb_data_valid`` or ``i_nbr_data_valid``)
+enters ``o_busy`` through combinational logic in the same cycle. The gate latches its enable
+while the clock is low, so the edge that ends the transfer cycle reaches the unit and the output
+register is cleared or reloaded there. These inputs are therefore timed into the gate enable
+within one cycle, like any other path to it. Every registered pulse (``o_row_release`` and the
+internal start and result pulses) is itself a term of ``o_busy``, so a pulse never outlasts one
+cycle when the clock stops behind it.
+
+Every datapath register loads only in a cycle in which its stage valid or the handshake that
+delivers its operand is high. The registers below load in every clocked cycle. They are all
+control bits that must return to 0, and none of them is a datapath register.
+
+============================================ ================== ===============================
+Register                                     Module             Reason
+============================================ ================== ===============================
+``sum_valid_r``, ``release_r``               ``alr_cd_load``    Valid of the block-sum stage
+                                                                and the release pulse
+``valid_r``                                  ``alr_cd_mbprep``  Valid bits of the seven stages
+``valid1_r``, ``valid2_r``                   ``alr_cd_blkprep`` Valid bits of both stages
+``p_valid_r``, ``a_valid_r``, ``t_valid_r``, ``alr_cd_engine``  Stage valids and result pulses
+``c_valid_r``, ``mb_start_r``,
+``blk_valid_r``, ``mb_valid_r``
+``compare_valid_r``, ``out_valid_r``         ``alr_cd_rank``    Valid bits of both stages
+============================================ ================== ===============================
+
+Because the clock stops while a macroblock waits for ``alr_rc``, the enable duty of ``alr_cd``
+over the ``top.perf`` frames at QP 37 is 18.2% (``make test``, ``top.perf``), against at most
+70% required.
+
 Abort and reset
 ---------------
 
@@ -280,7 +336,10 @@ of each ``cd_mb_t`` with the reference model's macroblock trace. The ``prepare``
 generates the content, runs the model and writes the padded source, the bottom line of each
 macroblock of the model's padded reconstruction and the expected fields into one vector file.
 The testbench runs the unit behind a clock gate enabled by its ``o_busy``, from random register
-contents.
+contents. A second instance runs on the free clock with the same inputs, and in every cycle
+outside reset and flush the testbench checks that both give the same valids, readies,
+``o_idle``, ``o_busy`` and release pulse, and the same request or macroblock while its valid is
+high. A gating term that is missing shows up there as a divergence.
 
 The top-line port holds each read until the testbench has committed the macroblock it needs.
 Commits follow the unit's output in address order, each after a random lag. The testbench checks

@@ -59,6 +59,11 @@ module alr_cd
   logic                                                 rank_valid;
   rank_t                                                rank;
 
+  logic                                                 load_idle;
+  logic                                                 mbprep_idle;
+  logic                                                 blkprep_idle;
+  logic                                                 engine_idle;
+  logic                                                 decide_idle;
   logic                                                 load_busy;
   logic                                                 mbprep_busy;
   logic                                                 blkprep_busy;
@@ -94,6 +99,7 @@ module alr_cd
       .o_corner        (corner),
       .o_pos           (pos),
       .o_blk_sum       (blk_sum),
+      .o_idle          (load_idle),
       .o_busy          (load_busy)
   );
 
@@ -109,6 +115,7 @@ module alr_cd
       .i_pos         (pos),
       .o_half_ready  (half_ready),
       .o_mb_ref      (mb_ref),
+      .o_idle        (mbprep_idle),
       .o_busy        (mbprep_busy)
   );
 
@@ -126,6 +133,7 @@ module alr_cd
       .i_set_release(set_release),
       .o_set_full   (set_full),
       .o_set        (set),
+      .o_idle       (blkprep_idle),
       .o_busy       (blkprep_busy)
   );
 
@@ -155,6 +163,7 @@ module alr_cd
       .o_mb_valid    (sums_valid),
       .o_sad16       (sad16),
       .o_activity    (activity),
+      .o_idle        (engine_idle),
       .o_busy        (engine_busy)
   );
 
@@ -187,12 +196,14 @@ module alr_cd
       .o_mb_valid  (o_mb_valid),
       .i_mb_ready  (i_mb_ready),
       .o_mb        (o_mb),
+      .o_idle      (decide_idle),
       .o_busy      (decide_busy)
   );
 
-  assign o_idle = !(load_busy || mbprep_busy || blkprep_busy || engine_busy || rank_busy
-                    || decide_busy);
-  assign o_busy = !o_idle || i_row_valid || i_rb_data_valid || i_nbr_data_valid;
+  assign o_idle = load_idle && mbprep_idle && blkprep_idle && engine_idle && !rank_busy
+                  && decide_idle;
+  assign o_busy = load_busy || mbprep_busy || blkprep_busy || engine_busy || rank_busy
+                  || decide_busy;
 
 `ifndef SYNTHESIS
   logic [3:0] rows_held_r;

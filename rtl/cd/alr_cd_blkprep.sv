@@ -15,6 +15,7 @@ module alr_cd_blkprep
     input  logic     [  SETS-1:0] i_set_release,
     output logic     [  SETS-1:0] o_set_full,
     output blk_ref_t [  SETS-1:0] o_set,
+    output logic                  o_idle,
     output logic                  o_busy
 );
 
@@ -284,7 +285,8 @@ module alr_cd_blkprep
   end
 
   assign o_set_full = full_r;
-  assign o_busy     = (busy_r != '0) || valid1_r || valid2_r;
+  assign o_idle     = (busy_r == '0) && !valid1_r && !valid2_r;
+  assign o_busy     = start || valid1_r || valid2_r;
 
   always_comb begin
     for (int s = 0; s < SETS; s++) begin

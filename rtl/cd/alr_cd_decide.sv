@@ -17,6 +17,7 @@ module alr_cd_decide
     output logic                                 o_mb_valid,
     input  logic                                 i_mb_ready,
     output cd_mb_t                               o_mb,
+    output logic                                 o_idle,
     output logic                                 o_busy
 );
 
@@ -181,7 +182,10 @@ module alr_cd_decide
 
   assign o_mb_valid = i_rst_n && out_valid_r;
   assign o_mb       = out_mb_r;
-  assign o_busy     = (flight_r != '0) || gather_full_r || hold_valid_r || out_valid_r;
+  assign o_idle     = (flight_r == '0) && !gather_full_r && !hold_valid_r && !out_valid_r;
+
+  // a macroblock waiting for alr_rc needs no clock, its ready wakes the unit
+  assign o_busy     = gather_to_hold || hold_to_out || (out_valid_r && i_mb_ready);
 
 `ifndef SYNTHESIS
   a_mb_stable :

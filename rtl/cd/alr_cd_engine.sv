@@ -27,6 +27,7 @@ module alr_cd_engine
     output logic                                                 o_mb_valid,
     output logic     [I16_MODES-1:0][SAD16_W-1:0]                o_sad16,
     output logic     [    ACT_W-1:0]                             o_activity,
+    output logic                                                 o_idle,
     output logic                                                 o_busy
 );
 
@@ -341,8 +342,10 @@ module alr_cd_engine
   assign o_mb_valid = mb_valid_r;
   assign o_sad16 = sad16_r;
   assign o_activity = activity_r;
-  assign o_busy      = active_r || p_valid_r || a_valid_r || t_valid_r || c_valid_r
-                       || blk_valid_r || mb_valid_r || mb_start_r;
+  assign o_idle      = !(active_r || p_valid_r || a_valid_r || t_valid_r || c_valid_r
+                        || blk_valid_r || mb_valid_r || mb_start_r);
+  assign o_busy      = row_go || p_valid_r || a_valid_r || t_valid_r || c_valid_r || blk_valid_r
+                       || mb_valid_r || mb_start_r;
 
 `ifndef SYNTHESIS
   a_set_ready_at_block :

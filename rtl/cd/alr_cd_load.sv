@@ -29,6 +29,7 @@ module alr_cd_load
     output pix_t         [   HALVES-1:0]                            o_corner,
     output mb_pos_t      [   HALVES-1:0]                            o_pos,
     output logic         [   HALVES-1:0][BLOCKS-1:0][BLK_SUM_W-1:0] o_blk_sum,
+    output logic                                                    o_idle,
     output logic                                                    o_busy
 );
 
@@ -305,7 +306,11 @@ module alr_cd_load
 
   assign o_row_release = release_r;
   assign o_half_loaded = loaded_r;
-  assign o_busy        = row_held_r || active_r || (loaded_r != '0) || release_r || sum_valid_r;
+  assign o_idle = !(row_held_r || active_r || (loaded_r != '0) || release_r || sum_valid_r);
+
+  // a held row, a loaded half or a waiting read needs no clock
+  assign o_busy        = (i_row_valid && o_row_ready) || start || rb_fire || rb_take || nbr_fire
+                         || nbr_take || sum_valid_r || done || release_r;
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin

@@ -13,6 +13,7 @@ module alr_cd_mbprep
     input  mb_pos_t [HALVES-1:0] i_pos,
     output logic    [HALVES-1:0] o_half_ready,
     output mb_ref_t [HALVES-1:0] o_mb_ref,
+    output logic                 o_idle,
     output logic                 o_busy
 );
 
@@ -261,7 +262,8 @@ module alr_cd_mbprep
   end
 
   assign o_half_ready = ready_r;
-  assign o_busy       = (valid_r != '0) || (ready_r != '0);
+  assign o_idle       = (valid_r == '0) && (ready_r == '0);
+  assign o_busy       = start || (valid_r != '0);
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin

@@ -45,17 +45,17 @@ module tb_cd;
 
   // cases
   int                           cases;
-  string                        case_name      [  MAX_CASES];
-  int                           case_wm        [  MAX_CASES];
-  int                           case_hm        [  MAX_CASES];
-  int                           case_qp        [  MAX_CASES];
-  int                           case_slice     [  MAX_CASES];
-  int                           src_base       [  MAX_CASES];
-  int                           top_base       [  MAX_CASES];
-  int                           exp_base       [  MAX_CASES];
-  logic         [   WORD_W-1:0] src_mem        [          $];
-  logic         [   WORD_W-1:0] top_mem        [          $];
-  int                           exp_mem        [          $];
+  string                        case_name        [  MAX_CASES];
+  int                           case_wm          [  MAX_CASES];
+  int                           case_hm          [  MAX_CASES];
+  int                           case_qp          [  MAX_CASES];
+  int                           case_slice       [  MAX_CASES];
+  int                           src_base         [  MAX_CASES];
+  int                           top_base         [  MAX_CASES];
+  int                           exp_base         [  MAX_CASES];
+  logic         [   WORD_W-1:0] src_mem          [          $];
+  logic         [   WORD_W-1:0] top_mem          [          $];
+  int                           exp_mem          [          $];
 
   // dut
   logic                         clk;
@@ -83,34 +83,46 @@ module tb_cd;
   logic                         mb_ready;
   cd_mb_t                       mb;
 
+  // the same unit on the free-running clock
+  logic                         free_idle;
+  logic                         free_busy;
+  logic                         free_row_ready;
+  logic                         free_rb_valid;
+  rowbuf_addr_t                 free_rb_addr;
+  logic                         free_row_release;
+  logic                         free_nbr_valid;
+  nbr_rd_req_t                  free_nbr_req;
+  logic                         free_mb_valid;
+  cd_mb_t                       free_mb;
+
   // testbench state
   longint                       cycle;
   int                           restart_frame;
   int                           seq_next;
-  int                           frame_seq_of   [  MAX_CASES];
-  bit                           frame_started  [  MAX_CASES];
-  bit                           frame_done     [  MAX_CASES];
+  int                           frame_seq_of     [  MAX_CASES];
+  bit                           frame_started    [  MAX_CASES];
+  bit                           frame_done       [  MAX_CASES];
   int                           offer_frame;
   int                           offer_row;
   int                           slot_next;
-  bit                           slot_busy      [  SLOTS_MAX];
-  int                           slot_frame     [  SLOTS_MAX];
-  int                           slot_row       [  SLOTS_MAX];
-  int                           slot_reads     [  SLOTS_MAX];
-  int                           held           [          $];
-  int                           slot_of_row    [int];
+  bit                           slot_busy        [  SLOTS_MAX];
+  int                           slot_frame       [  SLOTS_MAX];
+  int                           slot_row         [  SLOTS_MAX];
+  int                           slot_reads       [  SLOTS_MAX];
+  int                           held             [          $];
+  int                           slot_of_row      [int];
   bit                           agents_hold;
   bit                           offer_now;
   bit                           reset_seen;
-  bit                           rb_pipe_valid  [LATENCY_MAX];
-  logic         [   WORD_W-1:0] rb_pipe_data   [LATENCY_MAX];
-  bit                           nbr_pipe_valid [LATENCY_MAX];
-  logic         [   WORD_W-1:0] nbr_pipe_data  [LATENCY_MAX];
+  bit                           rb_pipe_valid    [LATENCY_MAX];
+  logic         [   WORD_W-1:0] rb_pipe_data     [LATENCY_MAX];
+  bit                           nbr_pipe_valid   [LATENCY_MAX];
+  logic         [   WORD_W-1:0] nbr_pipe_data    [LATENCY_MAX];
   bit                           nbr_allow;
-  int                           committed      [  MAX_CASES];
-  int                           commit_frame   [          $];
-  int                           commit_addr    [          $];
-  longint                       commit_due     [          $];
+  int                           committed        [  MAX_CASES];
+  int                           commit_frame     [          $];
+  int                           commit_addr      [          $];
+  longint                       commit_due       [          $];
   int                           out_frame;
   int                           out_addr;
   longint                       last_out;
@@ -123,8 +135,8 @@ module tb_cd;
   longint                       busy_cycles;
   int                           waited_reads;
   bit                           waiting;
-  int                           seen_sad8      [          $];
-  int                           seen_sad16     [          $];
+  int                           seen_sad8        [          $];
+  int                           seen_sad16       [          $];
 
   alr_clk_gate u_gate (
       .i_clk  (clk),
@@ -157,6 +169,32 @@ module tb_cd;
       .o_mb_valid      (mb_valid),
       .i_mb_ready      (mb_ready),
       .o_mb            (mb)
+  );
+
+  alr_cd u_free (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_flush         (flush),
+      .o_idle          (free_idle),
+      .o_busy          (free_busy),
+      .i_jobs          (jobs),
+      .i_row_valid     (row_valid),
+      .o_row_ready     (free_row_ready),
+      .i_row_token     (row_token),
+      .o_rb_valid      (free_rb_valid),
+      .i_rb_ready      (rb_ready),
+      .o_rb_addr       (free_rb_addr),
+      .i_rb_data_valid (rb_data_valid),
+      .i_rb_data       (rb_data),
+      .o_row_release   (free_row_release),
+      .o_nbr_valid     (free_nbr_valid),
+      .i_nbr_ready     (nbr_ready),
+      .o_nbr_req       (free_nbr_req),
+      .i_nbr_data_valid(nbr_data_valid),
+      .i_nbr_data      (nbr_data),
+      .o_mb_valid      (free_mb_valid),
+      .i_mb_ready      (mb_ready),
+      .o_mb            (free_mb)
   );
 
   initial begin
@@ -457,8 +495,9 @@ module tb_cd;
   assign nbr_data_valid = nbr_pipe_valid[nbr_latency-1];
   assign nbr_data       = nbr_pipe_data[nbr_latency-1];
 
-  // commits of the loop, in raster order with a lag
-  always @(posedge clk) begin
+  // commits of the loop, in raster order with a lag. they land on the falling edge because the
+  // top-line ready is a function of them, and the unit and the read agent must see one value.
+  always @(negedge clk) begin
     if (rst_n && !flush && commit_due.size() != 0 && commit_due[0] <= cycle) begin
       int f;
       f = commit_frame.pop_front();
@@ -574,6 +613,19 @@ module tb_cd;
     if (rst_n && cycle - last_progress > WATCHDOG) begin
       $fatal(1, "watchdog: no macroblock for %0d cycles (frame %0d, macroblock %0d)", WATCHDOG,
              out_frame, out_addr);
+    end
+  end
+
+  // a gated clock must never change what the unit does
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (free_idle != idle || free_busy != busy || free_row_ready != row_ready
+          || free_rb_valid != rb_valid || free_row_release != row_release
+          || free_nbr_valid != nbr_valid || free_mb_valid != mb_valid
+          || (rb_valid && free_rb_addr != rb_addr) || (nbr_valid && free_nbr_req != nbr_req)
+          || (mb_valid && free_mb != mb)) begin
+        fail($sformatf("cycle %0d: gated unit differs from the unit on the free clock", cycle));
+      end
     end
   end
 
