@@ -122,7 +122,23 @@ Abort and reset
 While ``i_rst_n`` is low or ``i_flush`` is high every ready is low. A flush clears both
 scoreboards and the arbiters and drops reads in flight, so no read data leaves the unit after
 the cycle in which the flush is first seen. ``o_idle`` is high when no read is in flight.
-``o_busy`` is high when any request is valid or a read is in flight.
+``o_busy`` is high when a request is granted or a read is in flight. A read that waits for
+its commit does not raise it, because only the commit can let the read proceed, and the commit
+is granted and raises ``o_busy`` in its own cycle. The scoreboard then advances, and the read
+is granted in the next cycle if it is the oldest eligible one.
+
+Every datapath register loads only with a valid. The registers below load in every clocked
+cycle.
+
+=============================== =====================================================================
+Register                        Reason
+=============================== =====================================================================
+``issued_r``, ``data_valid_r``  Valid bits of the RAM and output stages
+``last_r``                      Arbiter pointer. It takes its next value, which equals the current
+                                one in a cycle without a grant
+=============================== =====================================================================
+
+``data_r`` loads only while ``issued_r`` is set, and the RAM's own read register only on a read.
 
 Assertions
 ----------

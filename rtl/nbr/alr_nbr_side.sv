@@ -141,10 +141,11 @@ module alr_nbr_side
   end
 
   assign o_rd_data_valid = data_valid_r;
-  assign o_rd_data = data_r;
+  assign o_rd_data       = data_r;
 
-  assign o_busy = (i_rd_valid != '0) || i_wr_valid || (issued_r != '0) || (data_valid_r != '0);
-  assign o_idle = (issued_r == '0) && (data_valid_r == '0);
+  // a read that waits for its commit needs no clock, the commit itself wakes the unit
+  assign o_busy          = (grant != '0) || (issued_r != '0) || (data_valid_r != '0);
+  assign o_idle          = (issued_r == '0) && (data_valid_r == '0);
 
 `ifndef SYNTHESIS
   logic [FRAME_SEQ_W+MB_ADDR_W-1:0]      tag_r  [COLUMNS];

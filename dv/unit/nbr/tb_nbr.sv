@@ -44,6 +44,18 @@ module tb_nbr;
   logic            [   WORD_W-1:0] wr_data            [           2];
   nbr_syntax_t                     wr_syntax;
 
+  // the same unit on a clock gated by its busy
+  logic                            gated_clk;
+  logic                            gated_idle;
+  logic                            gated_busy;
+  logic            [  READERS-1:0] gated_rd_ready;
+  logic            [  READERS-1:0] gated_data_valid;
+  logic            [   WORD_W-1:0] gated_cd_data;
+  logic            [   WORD_W-1:0] gated_fd_data;
+  nbr_syntax_t                     gated_fd_syntax;
+  logic            [   WORD_W-1:0] gated_chroma_data;
+  logic            [          1:0] gated_wr_ready;
+
   // epoch traffic
   int unsigned                     frames;
   int unsigned                     frame_width        [  FRAMES_MAX];
@@ -111,6 +123,49 @@ module tb_nbr;
       .o_chroma_data      (chroma_data),
       .i_chroma_wr_valid  (wr_valid[CHROMA]),
       .o_chroma_wr_ready  (wr_ready[CHROMA]),
+      .i_chroma_wr_req    (wr_req[CHROMA]),
+      .i_chroma_wr_data   (wr_data[CHROMA])
+  );
+
+  alr_clk_gate u_gate (
+      .i_clk  (clk),
+      .i_en   (gated_busy | flush),
+      .i_rst_n(rst_n),
+      .o_clk  (gated_clk)
+  );
+
+  alr_nbr #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) gated (
+      .i_clk              (gated_clk),
+      .i_rst_n            (rst_n),
+      .i_flush            (flush),
+      .o_idle             (gated_idle),
+      .o_busy             (gated_busy),
+      .i_jobs             (jobs),
+      .i_cd_valid         (rd_valid[0]),
+      .o_cd_ready         (gated_rd_ready[0]),
+      .i_cd_req           (rd_req[0]),
+      .o_cd_data_valid    (gated_data_valid[0]),
+      .o_cd_data          (gated_cd_data),
+      .i_fd_valid         (rd_valid[1]),
+      .o_fd_ready         (gated_rd_ready[1]),
+      .i_fd_req           (rd_req[1]),
+      .o_fd_data_valid    (gated_data_valid[1]),
+      .o_fd_data          (gated_fd_data),
+      .o_fd_syntax        (gated_fd_syntax),
+      .i_luma_wr_valid    (wr_valid[LUMA]),
+      .o_luma_wr_ready    (gated_wr_ready[LUMA]),
+      .i_luma_wr_req      (wr_req[LUMA]),
+      .i_luma_wr_data     (wr_data[LUMA]),
+      .i_luma_wr_syntax   (wr_syntax),
+      .i_chroma_valid     (rd_valid[2]),
+      .o_chroma_ready     (gated_rd_ready[2]),
+      .i_chroma_req       (rd_req[2]),
+      .o_chroma_data_valid(gated_data_valid[2]),
+      .o_chroma_data      (gated_chroma_data),
+      .i_chroma_wr_valid  (wr_valid[CHROMA]),
+      .o_chroma_wr_ready  (gated_wr_ready[CHROMA]),
       .i_chroma_wr_req    (wr_req[CHROMA]),
       .i_chroma_wr_data   (wr_data[CHROMA])
   );
@@ -224,6 +279,19 @@ module tb_nbr;
     end
   endtask
 
+  // a gated clock must never change what the unit does
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (gated_idle != idle || gated_busy != busy || gated_rd_ready != rd_ready
+          || gated_wr_ready != wr_ready || gated_data_valid != data_valid
+          || (data_valid[0] && gated_cd_data != cd_data)
+          || (data_valid[1] && (gated_fd_data != fd_data || gated_fd_syntax != fd_syntax))
+          || (data_valid[2] && gated_chroma_data != chroma_data)) begin
+        fail($sformatf("cycle %0d: gated unit differs from the unit on the free clock", cycle));
+      end
+    end
+  end
+
   // sample handshakes and drive the next requests
   always @(posedge clk) begin
     cycle++;
@@ -232,8 +300,8 @@ module tb_nbr;
         fail("ready during reset");
       end
     end
-    if (((rd_valid != '0) || (wr_valid != '0)) && !busy) begin
-      fail("input valid without busy");
+    if ((((rd_valid & rd_ready) != '0) || ((wr_valid & wr_ready) != '0)) && !busy) begin
+      fail("transfer without busy");
     end
 
     // returned data
