@@ -200,20 +200,47 @@ beats up to the RLAST of each burst already issued. It clears the slot ring, the
 tokens, the beat queue and the read pipelines, and refuses new frames. ``o_idle`` is high only
 when no burst is in flight, no frame is being issued and no slot is in use.
 
-While ``i_rst_n`` is low, ``o_arvalid`` and ``o_rready`` are low and no port offers a ready or a
-token. Responses to bursts issued before a reset are not expected after it, because the
+While ``i_rst_n`` is low, ``o_arvalid`` and ``o_rready`` are low, no port offers a ready or a
+token, and no row buffer bank is accessed. The last rule matters in the first cycle of a reset
+after power-up, when the stage valids still hold random values. Responses to bursts issued before a reset are not expected after it, because the
 interconnect is reset with the unit.
 
-``o_busy`` is high when any input offers work (a frame, read data, a read request, a token
-handshake, a release or ``i_flush``), when a line or burst is waiting to be issued, when the
-beat queue or a read pipeline holds data, and when the row control can advance. A unit that
-waits only for a release or for read data keeps its clock stopped.
+Clock gating
+------------
+
+``o_busy`` is high only in cycles in which a register of the unit changes: a frame taken, a
+line passed to the burst engine, a burst issued, an address accepted (``o_arvalid`` and
+``i_arready``), a read beat taken, a beat written into the row buffer, a row buffer request
+granted, a read in the row buffer pipeline, a token taken, a release, a step of the slot layout,
+a slot allocated, and ``i_flush``. The clock stays stopped while the unit only waits: for a
+frame it cannot yet take, for ARREADY, for read data of bursts in flight, for a free slot, and
+for a client to take a token or release a row. A handshake that ends such a wait enters
+``o_busy`` combinationally in the same cycle, so the edge that completes it reaches the unit.
+A waiting address, token or beat stays in its register while the clock is stopped.
+
+Every datapath register loads only with the valid or handshake of its operand. The registers
+below load in every clocked cycle. They are control bits, none of them holds data.
+
+================================================ ===================== ======================
+Register                                         Module                Reason
+================================================ ===================== ======================
+``s1_valid_r``, ``s2_valid_r``, ``s3_valid_r``,  ``alr_fetch_rowbuf``  Valid bits of the
+``out_valid_r``                                                        address, RAM and read
+                                                                       data stages
+``state_r``                                      ``alr_fetch_ctl``     Frame sequencing state
+================================================ ===================== ======================
+
+The read data register of each row buffer bank inside ``alr_ram_sp`` loads only on a read of
+that bank, and ``out_data_r`` only with the valid of the read data stage.
 
 Verification
 ------------
 
 The unit test ``dv/unit/fetch`` drives ``alr_fetch`` on a gated clock from ``o_busy``, with the
-behavioural AXI memory ``alr_axi_rd_mem`` and three client models. The test writes generated
+behavioural AXI memory ``alr_axi_rd_mem`` and three client models. A second instance runs on
+the free clock with the same inputs, and every cycle outside reset and flush the testbench
+checks that both drive the same valids, readies, idle and busy flags, and the same address,
+token or read data while it is valid. The test writes generated
 pixels into the memory and computes each expected word itself, including the padding. Each
 client reads all words of each row it receives, and each word and its latency are checked.
 The memory model flags any beat that reads a word holding no frame data and checks the burst

@@ -243,8 +243,10 @@ module alr_fetch_axi
   assign unused_rresp = i_rresp[0];
 
   // status
-  assign o_idle       = !line_active_r && (outstanding == '0) && (wr_count == '0);
-  assign o_busy       = line_active_r || ar_valid_r || (wr_count != '0) || i_rvalid || i_flush;
+  assign o_idle = !line_active_r && (outstanding == '0) && (wr_count == '0);
+  // bursts in flight and a stalled address or beat need no clock, the handshake wakes the unit
+  assign o_busy       = line_take || issue || (o_arvalid && i_arready) || r_take
+                        || (o_wr_valid && i_wr_ready) || i_flush;
 
 `ifndef SYNTHESIS
   // bursts owed by the interconnect, counted at the ports

@@ -314,8 +314,8 @@ module alr_fetch_ctl
 
   // status
   assign o_idle = (state_r == CTL_IDLE) && all_free;
-  assign o_busy = i_start_valid || i_flush || i_fill_valid || token_take || (i_release != '0)
-               || (state_r == CTL_LAYOUT) || (state_r == CTL_LINES) || alloc
+  assign o_busy = start || i_flush || i_fill_valid || token_take || (i_release != '0)
+               || (state_r == CTL_LAYOUT) || line_take || alloc
                || ((state_r == CTL_DRAIN) && all_free);
 
 `ifndef SYNTHESIS

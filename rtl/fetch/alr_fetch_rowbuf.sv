@@ -227,7 +227,8 @@ module alr_fetch_rowbuf
           addr = addr | s2_addr_r[r];
         end
       end
-      en = |bank_sel[b];
+      // the stage valids hold their power-up values until the first edge of reset clears them
+      en = |bank_sel[b] && i_rst_n;
     end
 
     alr_ram_sp #(

@@ -86,6 +86,21 @@ module tb_fetch;
   logic         [  CLIENTS-1:0][WORD_W-1:0] rb_data;
   logic         [  CLIENTS-1:0]             row_release;
 
+  // the same unit on the free-running clock
+  logic                                     free_idle;
+  logic                                     free_busy;
+  logic                                     free_start_ready;
+  logic                                     free_read_error;
+  logic                                     free_arvalid;
+  addr_t                                    free_araddr;
+  logic         [AXI_LEN_W-1:0]             free_arlen;
+  logic                                     free_rready;
+  logic                                     free_row_valid;
+  row_token_t                               free_row_token;
+  logic         [  CLIENTS-1:0]             free_rb_ready;
+  logic         [  CLIENTS-1:0]             free_rb_data_valid;
+  logic         [  CLIENTS-1:0][WORD_W-1:0] free_rb_data;
+
   // the unit runs on its own gated clock, as in the top level
   alr_clk_gate u_gate (
       .i_clk  (clk),
@@ -145,6 +160,75 @@ module tb_fetch;
       .i_fd_row_release      (row_release[FD]),
       .i_chroma_row_release  (row_release[CHROMA])
   );
+
+  alr_fetch #(
+      .MAX_WIDTH       (MAX_WIDTH),
+      .READ_OUTSTANDING(READ_OUTSTANDING)
+  ) u_free (
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_flush               (flush),
+      .o_idle                (free_idle),
+      .o_busy                (free_busy),
+      .i_jobs                (jobs),
+      .i_start_valid         (start_valid),
+      .o_start_ready         (free_start_ready),
+      .i_start_frame         (start_frame),
+      .o_read_error          (free_read_error),
+      .o_arvalid             (free_arvalid),
+      .i_arready             (arready),
+      .o_arid                (),
+      .o_araddr              (free_araddr),
+      .o_arlen               (free_arlen),
+      .o_arsize              (),
+      .o_arburst             (),
+      .o_arcache             (),
+      .o_arprot              (),
+      .i_rvalid              (rvalid),
+      .o_rready              (free_rready),
+      .i_rid                 (rid),
+      .i_rdata               (rdata),
+      .i_rresp               (rresp),
+      .i_rlast               (rlast),
+      .o_row_valid           (free_row_valid),
+      .i_row_ready           (row_ready),
+      .o_row_token           (free_row_token),
+      .i_cd_rb_valid         (rb_valid[CD]),
+      .o_cd_rb_ready         (free_rb_ready[CD]),
+      .i_cd_rb_addr          (rb_addr[CD]),
+      .o_cd_rb_data_valid    (free_rb_data_valid[CD]),
+      .o_cd_rb_data          (free_rb_data[CD]),
+      .i_fd_rb_valid         (rb_valid[FD]),
+      .o_fd_rb_ready         (free_rb_ready[FD]),
+      .i_fd_rb_addr          (rb_addr[FD]),
+      .o_fd_rb_data_valid    (free_rb_data_valid[FD]),
+      .o_fd_rb_data          (free_rb_data[FD]),
+      .i_chroma_rb_valid     (rb_valid[CHROMA]),
+      .o_chroma_rb_ready     (free_rb_ready[CHROMA]),
+      .i_chroma_rb_addr      (rb_addr[CHROMA]),
+      .o_chroma_rb_data_valid(free_rb_data_valid[CHROMA]),
+      .o_chroma_rb_data      (free_rb_data[CHROMA]),
+      .i_cd_row_release      (row_release[CD]),
+      .i_fd_row_release      (row_release[FD]),
+      .i_chroma_row_release  (row_release[CHROMA])
+  );
+
+  // a gated clock must never change what the unit does
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      bit same;
+      same = (free_idle == idle) && (free_busy == busy) && (free_start_ready == start_ready)
+          && (free_read_error == read_error) && (free_arvalid == arvalid)
+          && (free_rready == rready) && (free_row_valid == row_valid)
+          && (free_rb_ready == rb_ready) && (free_rb_data_valid == rb_data_valid)
+          && (!arvalid || (free_araddr == araddr && free_arlen == arlen))
+          && (!row_valid || free_row_token == row_token);
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (rb_data_valid[c] && free_rb_data[c] != rb_data[c]) same = 1'b0;
+      end
+      if (!same) $error("cycle %0d: gated unit differs from the unit on the free clock", cycle);
+    end
+  end
 
   alr_axi_rd_mem u_mem (
       .i_clk    (clk),
