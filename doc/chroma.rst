@@ -227,8 +227,42 @@ While ``i_rst_n`` is low or ``i_flush`` is high the unit accepts nothing and dri
 write or commit. A flush returns every state machine, both entries and the coefficient slot
 count to their reset state in one cycle. Read data that arrives during a flush is ignored.
 ``o_idle`` is high when no entry is filled or being filled and the decision, the transform
-step, the writer and the commit buffer are empty. ``o_busy`` is high in those cases and while
-a descriptor is offered.
+step, the writer and the commit buffer are empty.
+
+Clock gating
+------------
+
+``o_busy`` is high only in cycles in which a register of the unit changes: a descriptor taken,
+a row buffer or top-line request accepted, read data taken, the end of a fill, the row release
+pulse, a decision started or in progress, a transform step started or in progress, levels
+arriving at the writer, a coefficient word or info record written, and a commit taken. The
+clock stays stopped while the unit only waits: for a descriptor, for a row buffer or top-line
+grant (a top-line read waits in ``alr_nbr`` until its commit), for read data, for a free
+chroma slot in ``alr_se``, and for ``alr_nbr`` to take the bottom-line commit. A decided
+macroblock that waits for the writer, and filled entries that wait for the decision, keep their
+registers while the clock is stopped. The grant, slot-free or ready that ends a wait enters
+``o_busy`` combinationally in the same cycle.
+
+Every datapath register of the unit loads only with the valid of its stage or the handshake
+that delivers its operand. The registers below load in every clocked cycle. None of them holds
+data.
+
+============================================ ========================= ========================
+Register                                     Module                    Reason
+============================================ ========================= ========================
+``residual_valid_r``, ``line_done_r``        ``alr_chroma``            Valid of the residual
+                                                                       stage, commit pulse
+``release_r``                                ``alr_chroma_fill``       Row release pulse
+``sums_valid_r``, ``slopes_valid_r``,        ``alr_chroma_pred``       Stage valids
+``terms_valid_r``
+``valid_r``, ``decided_r``                   ``alr_chroma_sad``        Stage valids
+``rows_valid_r``, ``columns_valid_r``        ``alr_chroma_transform``, Stage valids
+                                             ``alr_chroma_inverse``
+``forward_valid_r``, ``sum_valid_r``,        ``alr_chroma_dc``         Stage valids
+``inverse_valid_r``
+``valid_r``                                  ``alr_chroma_quant``      Stage valids
+``level_valid_r``, ``valid_r``               ``alr_chroma_dequant``    Stage valids
+============================================ ========================= ========================
 
 Assertions
 ----------
@@ -278,7 +312,14 @@ rows. The run has four parts: all frames with nothing stalling (the throughput c
 frame alone with random back-pressure on every port, six pairs of frames interrupted by a flush
 or a reset at a random cycle and then coded again, and two frames of reduced macroblocks, whose
 levels must all be zero with DC prediction and ``cbp_chroma`` 0. The unit starts from random
-register contents.
+register contents. Under back-pressure the commit port also refuses for runs of up to 60
+cycles, so the unit waits on it alone.
+
+A second instance runs on a clock gated by its own ``o_busy``, with the same inputs. In every
+cycle outside reset and flush the testbench checks that both drive the same valids, readies,
+idle and busy flags and release pulse, and the same request, commit, word or info record while
+it is valid. The top-line model updates its scoreboard on the falling clock edge, so both
+instances and the checks see one ready value at the rising edge.
 
 ======================== ============ ================= ================
 Content                  Macroblocks  Cycles per         Maximum

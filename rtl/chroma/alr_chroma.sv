@@ -137,6 +137,7 @@ module alr_chroma
   logic line_done_r;
 
   // output
+  logic out_idle;
   logic out_busy;
 
   assign open = i_rst_n && !i_flush;
@@ -254,7 +255,7 @@ module alr_chroma
   );
 
   // transform and reconstruction of the chosen mode
-  assign back_go = open && decided_r && (back_state_r == BACK_IDLE) && !out_busy;
+  assign back_go = open && decided_r && (back_state_r == BACK_IDLE) && out_idle;
   assign head_pop = (back_state_r == BACK_FORWARD) && (back_position_r == POSITION_W'(LAST));
   assign dequant_issue = (back_state_r == BACK_INVERSE)
                          || ((back_state_r == BACK_DC) && dc_inverse_valid);
@@ -555,6 +556,7 @@ module alr_chroma
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
+      .o_idle          (out_idle),
       .o_busy          (out_busy),
       .i_levels_valid  (levels_done),
       .i_info          (mb_info),
@@ -576,10 +578,11 @@ module alr_chroma
       .o_nbr_wr_data   (o_nbr_wr_data)
   );
 
-  assign o_busy = i_mb_valid || fill_busy || (front_state_r != FRONT_IDLE) || decided_r
+  // a decision held for a full output stage needs no clock
+  assign o_busy = fill_busy || front_go || (front_state_r != FRONT_IDLE) || back_go
                   || (back_state_r != BACK_IDLE) || out_busy;
   assign o_idle = fill_idle && (front_state_r == FRONT_IDLE) && !decided_r
-                  && (back_state_r == BACK_IDLE) && !out_busy;
+                  && (back_state_r == BACK_IDLE) && out_idle;
 
 `ifndef SYNTHESIS
   a_quant_passes_apart :

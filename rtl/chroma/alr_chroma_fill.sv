@@ -172,8 +172,8 @@ module alr_chroma_fill
     o_head_top                           = top_r[head_r];
   end
 
-  assign o_busy        = i_mb_valid || filling_r || (filled_r != '0) || release_r;
-  assign o_idle        = !filling_r && (filled_r == '0) && !release_r;
+  assign o_busy = accept || rb_fire || line_in || nbr_fire || top_in || fill_done || release_r;
+  assign o_idle = !filling_r && (filled_r == '0) && !release_r;
 
   // the job table and descriptor carry fields for other units
   assign unused_inputs = ^{i_jobs, i_mb};

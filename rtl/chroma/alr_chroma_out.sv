@@ -5,6 +5,7 @@ module alr_chroma_out
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
     input  logic                                             i_flush,
+    output logic                                             o_idle,
     output logic                                             o_busy,
     input  logic                                             i_levels_valid,
     input  mb_chroma_info_t                                  i_info,
@@ -107,10 +108,15 @@ module alr_chroma_out
   end
 
   assign o_nbr_wr_valid = line_valid_r && i_rst_n && !i_flush;
-  assign o_nbr_wr_req   = line_req_r;
-  assign o_nbr_wr_data  = line_r;
+  assign o_nbr_wr_req = line_req_r;
+  assign o_nbr_wr_data = line_r;
 
-  assign o_busy         = i_levels_valid || (state_r != WRITE_IDLE) || i_line_valid || line_valid_r;
+  assign o_idle = !i_levels_valid && (state_r == WRITE_IDLE) && !i_line_valid && !line_valid_r;
+
+  // a full slot or a waiting commit needs no clock
+  assign o_busy         = i_levels_valid || ((state_r == WRITE_WAIT) && i_coef_slot_free[slot_r])
+                          || (state_r == WRITE_WORDS) || (state_r == WRITE_INFO) || i_line_valid
+                          || (line_valid_r && i_nbr_wr_ready);
 
 `ifndef SYNTHESIS
   a_levels_when_idle :

@@ -51,6 +51,27 @@ module tb_chroma;
   logic            [COEF_SLOT_W-1:0] info_slot;
   mb_chroma_info_t                   info;
 
+  // the same unit on a clock gated by its busy
+  logic                              gated_clk;
+  logic                              gated_idle;
+  logic                              gated_busy;
+  logic                              gated_mb_ready;
+  logic                              gated_rb_valid;
+  rowbuf_addr_t                      gated_rb_addr;
+  logic                              gated_row_release;
+  logic                              gated_nbr_valid;
+  nbr_rd_req_t                       gated_nbr_req;
+  logic                              gated_nbr_wr_valid;
+  nbr_wr_req_t                       gated_nbr_wr_req;
+  logic            [     WORD_W-1:0] gated_nbr_wr_data;
+  logic                              gated_coef_wr_valid;
+  logic            [COEF_SLOT_W-1:0] gated_coef_wr_slot;
+  logic            [            3:0] gated_coef_wr_word;
+  logic            [COEF_WORD_W-1:0] gated_coef_wr_data;
+  logic                              gated_info_valid;
+  logic            [COEF_SLOT_W-1:0] gated_info_slot;
+  mb_chroma_info_t                   gated_info;
+
   // vectors from the model
   int unsigned                       frame_count;
   int unsigned                       frame_wm            [];
@@ -78,6 +99,7 @@ module tb_chroma;
   int unsigned                       run_checks;
   bit                                run_reduced;
   bit                                stall;
+  int unsigned                       commit_hold;
   bit                                driving;
 
   // progress through the run
@@ -100,6 +122,8 @@ module tb_chroma;
   int                                top_tag             [1 << MB_X_W];
   int unsigned                       side_seq;
   int unsigned                       side_count;
+  int unsigned                       side_seq_seen;
+  int unsigned                       side_count_seen;
   return_t                           nbr_returns         [$          ];
 
   // coefficient slots
@@ -127,9 +151,17 @@ module tb_chroma;
   always #1 clk = ~clk;
 
   // the top line model holds a read until its macroblock has committed
+  // the top-line ready follows the scoreboard from the falling edge on, so that the unit and the
+  // read checks sample one value at the rising edge
+  always @(negedge clk) begin
+    side_seq_seen   = side_seq;
+    side_count_seen = side_count;
+  end
+
   always_comb begin
-    nbr_committed = (side_seq == 32'(nbr_req.need_seq)) && (side_count > 32'(nbr_req.need_addr));
-    nbr_ready     = nbr_ready_enable && nbr_committed;
+    nbr_committed = (side_seq_seen == 32'(nbr_req.need_seq))
+                    && (side_count_seen > 32'(nbr_req.need_addr));
+    nbr_ready = nbr_ready_enable && nbr_committed;
   end
 
   alr_chroma dut (
@@ -165,6 +197,48 @@ module tb_chroma;
       .o_info_valid    (info_valid),
       .o_info_slot     (info_slot),
       .o_info          (info)
+  );
+
+  alr_clk_gate u_gate (
+      .i_clk  (clk),
+      .i_en   (gated_busy | flush),
+      .i_rst_n(rst_n),
+      .o_clk  (gated_clk)
+  );
+
+  alr_chroma gated (
+      .i_clk           (gated_clk),
+      .i_rst_n         (rst_n),
+      .i_flush         (flush),
+      .o_idle          (gated_idle),
+      .o_busy          (gated_busy),
+      .i_jobs          (jobs),
+      .i_mb_valid      (mb_valid),
+      .o_mb_ready      (gated_mb_ready),
+      .i_mb            (mb),
+      .o_rb_valid      (gated_rb_valid),
+      .i_rb_ready      (rb_ready),
+      .o_rb_addr       (gated_rb_addr),
+      .i_rb_data_valid (rb_data_valid),
+      .i_rb_data       (rb_data),
+      .o_row_release   (gated_row_release),
+      .o_nbr_valid     (gated_nbr_valid),
+      .i_nbr_ready     (nbr_ready),
+      .o_nbr_req       (gated_nbr_req),
+      .i_nbr_data_valid(nbr_data_valid),
+      .i_nbr_data      (nbr_data),
+      .o_nbr_wr_valid  (gated_nbr_wr_valid),
+      .i_nbr_wr_ready  (nbr_wr_ready),
+      .o_nbr_wr_req    (gated_nbr_wr_req),
+      .o_nbr_wr_data   (gated_nbr_wr_data),
+      .i_coef_slot_free(slot_free),
+      .o_coef_wr_valid (gated_coef_wr_valid),
+      .o_coef_wr_slot  (gated_coef_wr_slot),
+      .o_coef_wr_word  (gated_coef_wr_word),
+      .o_coef_wr_data  (gated_coef_wr_data),
+      .o_info_valid    (gated_info_valid),
+      .o_info_slot     (gated_info_slot),
+      .o_info          (gated_info)
   );
 
   function automatic void fail(string text);
@@ -379,8 +453,23 @@ module tb_chroma;
     if (!rst_n && (mb_ready || rb_valid || nbr_valid || nbr_wr_valid || coef_wr_valid || info_valid)) begin
       fail("port active during reset");
     end
-    if ((mb_valid || rb_data_valid || nbr_data_valid) && !busy) begin
-      fail("input valid without busy");
+    if (((mb_valid && mb_ready) || rb_data_valid || nbr_data_valid) && !busy) begin
+      fail("input transfer without busy");
+    end
+
+    // a gated clock must never change what the unit does
+    if (rst_n && !flush) begin
+      if (gated_idle != idle || gated_busy != busy || gated_mb_ready != mb_ready
+          || gated_rb_valid != rb_valid || gated_row_release != row_release
+          || gated_nbr_valid != nbr_valid || gated_nbr_wr_valid != nbr_wr_valid
+          || gated_coef_wr_valid != coef_wr_valid || gated_info_valid != info_valid
+          || (rb_valid && gated_rb_addr != rb_addr) || (nbr_valid && gated_nbr_req != nbr_req)
+          || (nbr_wr_valid && (gated_nbr_wr_req != nbr_wr_req || gated_nbr_wr_data != nbr_wr_data))
+          || (coef_wr_valid && (gated_coef_wr_slot != coef_wr_slot
+          || gated_coef_wr_word != coef_wr_word || gated_coef_wr_data != coef_wr_data))
+          || (info_valid && (gated_info_slot != info_slot || gated_info != info))) begin
+        fail("gated unit differs from the unit on the free clock");
+      end
     end
 
     if (rst_n && !flush && driving) begin
@@ -630,8 +719,14 @@ module tb_chroma;
         end
       end
 
-      rb_ready         <= chance(60);
-      nbr_wr_ready     <= chance(50);
+      rb_ready <= chance(60);
+      // the commit port also stalls for long runs, so that the unit waits on it alone
+      if (commit_hold != 0) begin
+        commit_hold--;
+      end else if (stall && ($urandom_range(0, 99) < 3)) begin
+        commit_hold = $urandom_range(1, 60);
+      end
+      nbr_wr_ready     <= (commit_hold == 0) && chance(50);
       nbr_ready_enable <= chance(50);
 
       if ((rb_returns.size() != 0) && (rb_returns[0].due <= cycle + 1)) begin
@@ -735,12 +830,13 @@ module tb_chroma;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    jobs     = '0;
-    mb       = '0;
-    rb_data  = '0;
-    nbr_data = '0;
-    driving  = 1'b0;
-    stall    = 1'b0;
+    jobs        = '0;
+    mb          = '0;
+    rb_data     = '0;
+    nbr_data    = '0;
+    driving     = 1'b0;
+    stall       = 1'b0;
+    commit_hold = 0;
     quiet_ports();
     load_vectors();
     repeat (4) @(negedge clk);

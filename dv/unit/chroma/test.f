@@ -1,4 +1,5 @@
 rtl/pkg/alr_pkg.sv
+rtl/common/alr_clk_gate.sv
 rtl/chroma/alr_chroma_pkg.sv
 rtl/chroma/alr_chroma_fill.sv
 rtl/chroma/alr_chroma_pred.sv
