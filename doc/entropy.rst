@@ -343,6 +343,36 @@ the next frame continues at the write pointer, in the partly written beat if the
 reset clears every register and restarts the ring at offset 0. ``i_ring_restart`` does the same
 for the offsets and counts, and an assertion checks that no burst is in flight when it comes.
 
+Clock gating
+~~~~~~~~~~~~
+
+``alr_nal``'s ``o_busy`` is high only in cycles in which a register of the writer changes: an
+item taken from the coder, a header step, a byte group passed through the escaper or into a
+beat, a padding step, a burst issued, an address, data beat or response handshake, a frame
+report, an error pulse, ``i_ring_restart`` and the resynchronisation after an abort. The clock
+stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
+stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
+``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
+the read pointer differs from the one last sampled, and for the following cycle in which the
+free count catches up.
+
+The header bit accumulator loads only when a field is placed or a byte leaves it. The registers
+below load in every clocked cycle.
+
+================================================= ================= ==========================
+Register                                          Module            Reason
+================================================= ================= ==========================
+``state_r``                                       ``alr_nal``       Slice sequencing state
+``step_r``, ``acc_length_r``, ``frame_start_r``,  ``alr_nal_hdr``   Header step and bit count,
+``vcl_r``, ``out_valid_r``                                          output valid
+``out_valid_r``                                   ``alr_nal_epb``   Output valid
+``hold_r``, ``free_stale_r``, ``report_valid_r``, ``alr_nal_axi``   Free-space pipeline and
+``write_error_r``                                                   report and error pulses
+================================================= ================= ==========================
+
+``gap_r`` and ``free_r`` load in every cycle in which a chunk is offered, because the host may
+move its read pointer in any cycle.
+
 Verification
 ------------
 
@@ -366,6 +396,11 @@ ready, no valid during reset, writes only into free bytes, and reads only of byt
 since they were last read. The header fields of the first twelve frames are parsed by
 ffmpeg's ``trace_headers`` filter through ``dv/unit/nal/check_headers.py``, and every field
 must match.
+
+A second writer runs on a clock gated by its own ``o_busy``, with the same inputs. In every
+cycle outside reset and flush the testbench checks that both give the same readies, idle and
+busy flags, write pointer, reports and error pulses, and the same address or write beat while
+it is valid.
 
 ==================== ===========================================================================
 Case                 Covered by

@@ -79,6 +79,7 @@ module alr_nal
   logic                                         slice_end;
 
   logic                                         header_start;
+  logic                                         header_idle;
   logic                                         header_busy;
   logic                                         header_valid;
   logic                                         header_ready;
@@ -120,6 +121,7 @@ module alr_nal
   logic                                         drained;
   logic                                         sync;
   logic                                         axi_busy;
+  logic                                         pad_left;
 
   // slice sequencing
   assign header_start = (state_r == ST_IDLE) && i_out_valid && (i_out_item.kind == OUT_SLICE_START)
@@ -136,7 +138,7 @@ module alr_nal
         end
       end
       ST_HEADER: begin
-        if (!header_busy) begin
+        if (header_idle) begin
           state_nxt = ST_DATA;
         end
       end
@@ -221,6 +223,7 @@ module alr_nal
       .i_start(header_start),
       .i_slice(i_out_item.slice),
       .i_job  (i_jobs[i_out_item.slice.job]),
+      .o_idle (header_idle),
       .o_busy (header_busy),
       .o_valid(header_valid),
       .i_ready(header_ready),
@@ -406,12 +409,16 @@ module alr_nal
   // the fill position restarts from the committed pointer once the abort has drained
   assign sync = i_flush && drained;
 
-  assign o_idle = drained && (state_r == ST_IDLE) && !header_busy && !ring_valid
+  assign o_idle = drained && (state_r == ST_IDLE) && header_idle && !ring_valid
       && (beat_count == '0) && (chunk_count == '0) && (frame_count == '0) && !o_report_valid
       && !o_write_error;
 
-  assign o_busy = i_out_valid || i_ring_restart || (state_r != ST_IDLE) || header_busy || ring_valid
-      || beat_valid || chunk_valid || frame_valid || axi_busy;
+  // a slice waiting for coder bytes or for ring space needs no clock
+  assign pad_left = $signed(excess_r) > 0;
+  assign o_busy = (i_out_valid && o_out_ready) || i_ring_restart || header_busy
+      || ((state_r == ST_HEADER) && header_idle) || (state_r == ST_PAD_SUM)
+      || (state_r == ST_PAD_EXCESS) || ((state_r == ST_PAD) && (escape_ready || !pad_left))
+      || ((state_r == ST_END) && escape_ready) || (ring_valid && ring_ready) || axi_busy;
 
 `ifndef SYNTHESIS
   a_item_in_slice :

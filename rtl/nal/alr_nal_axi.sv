@@ -75,6 +75,9 @@ module alr_nal_axi
   logic          [              1:0] hold_r;
   logic          [             31:0] gap_r;
   logic          [             31:0] free_r;
+  logic          [             31:0] gap;
+  logic                              rdptr_moved;
+  logic                              free_stale_r;
   logic                              free_ok;
   logic                              issue;
   logic                              aw_done;
@@ -112,14 +115,28 @@ module alr_nal_axi
   logic                              frame_written;
   logic                              frame_done;
   logic                              unused_bresp;
+  logic                              unused_wq_count;
 
-  assign pending = bq_count + PENDING_W'(aw_valid_r);
+  assign pending     = bq_count + PENDING_W'(aw_valid_r);
 
   // free bytes between the issue point and the host read pointer, one byte kept empty
+  assign gap         = i_ring_rdptr + ~issue_offset_r;
+  assign rdptr_moved = (gap != gap_r);
+
   always_ff @(posedge i_clk) begin
     if (i_chunk_valid) begin
-      gap_r  <= i_ring_rdptr + ~issue_offset_r;
+      gap_r  <= gap;
       free_r <= gap_r[31] ? gap_r + i_ring_size : gap_r;
+    end
+  end
+
+  // the clock stops while a chunk waits for ring space, so a move of the read pointer must wake
+  // the unit for the two cycles in which the free count catches up
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_stale_r <= 1'b0;
+    end else begin
+      free_stale_r <= i_chunk_valid && rdptr_moved;
     end
   end
 
@@ -228,11 +245,12 @@ module alr_nal_axi
   end
 
   // write responses move the pointer
-  assign b_take        = i_bvalid && o_bready;
-  assign frame_written = $signed(committed_r - i_frame.end_position) >= 0;
-  assign frame_done    = i_frame_valid && frame_written && !i_flush;
-  assign unused_bresp  = i_bresp[0];
-  assign o_frame_pop   = frame_done;
+  assign b_take          = i_bvalid && o_bready;
+  assign frame_written   = $signed(committed_r - i_frame.end_position) >= 0;
+  assign frame_done      = i_frame_valid && frame_written && !i_flush;
+  assign unused_bresp    = i_bresp[0];
+  assign unused_wq_count = ^wq_count;
+  assign o_frame_pop     = frame_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -288,8 +306,10 @@ module alr_nal_axi
   assign o_committed = committed_r;
   assign o_claimed = aw_valid_r || wq_valid || w_active_r;
   assign o_drained = !aw_valid_r && !bq_valid && !wq_valid && !w_active_r && !w_valid_r;
-  assign o_busy = aw_valid_r || bq_valid || wq_valid || w_active_r || w_valid_r || i_chunk_valid
-      || i_frame_valid || report_valid_r || write_error_r || (wq_count != '0);
+  assign o_busy = issue || aw_done || w_load || (w_valid_r && i_wready) || b_take || frame_done
+      || report_valid_r || write_error_r || i_restart || i_sync
+      || (i_chunk_valid && ((hold_r != '0) || rdptr_moved || free_stale_r))
+      || (!i_chunk_valid && (hold_r != 2'd2));
   assign o_report_valid = report_valid_r;
   assign o_report = report_r;
   assign o_write_error = write_error_r;

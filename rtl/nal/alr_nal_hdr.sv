@@ -10,6 +10,7 @@ module alr_nal_hdr
     input slice_info_t i_slice,
     input job_t        i_job,
 
+    output logic       o_idle,
     output logic       o_busy,
     output logic       o_valid,
     input  logic       i_ready,
@@ -80,6 +81,7 @@ module alr_nal_hdr
   step_e                          step_nxt;
   logic        [       ACC_W-1:0] acc_r;
   logic        [       ACC_W-1:0] acc_nxt;
+  logic                           acc_load;
   logic        [ACC_LENGTH_W-1:0] acc_length_r;
   logic        [ACC_LENGTH_W-1:0] acc_length_nxt;
   logic                           frame_start_r;
@@ -239,6 +241,7 @@ module alr_nal_hdr
     vcl_nxt         = vcl_r;
     out_valid_nxt   = out_valid_r && !i_ready;
     out_nxt         = out_r;
+    acc_load        = 1'b0;
 
     if (i_start) begin
       step_nxt        = i_slice.first_in_frame ? ST_SPS_CODE0 : ST_SLICE_CODE0;
@@ -253,6 +256,7 @@ module alr_nal_hdr
         out_nxt.vcl     = vcl_r;
         out_nxt.job     = slice_r.job;
         acc_nxt         = acc_r << 8;
+        acc_load        = 1'b1;
         acc_length_nxt  = acc_length_r - ACC_LENGTH_W'(8);
       end
     end else if (step_r != ST_IDLE) begin
@@ -278,11 +282,13 @@ module alr_nal_hdr
         end
         FIELD_ALIGN_ONES: begin
           acc_nxt        = acc_r | ~({ACC_W{1'b1}} >> align_length) >> acc_length_r;
+          acc_load       = 1'b1;
           acc_length_nxt = acc_length_r + align_length;
           step_nxt       = ST_IDLE;
         end
         default: begin
           acc_nxt        = acc_r | placed;
+          acc_load       = 1'b1;
           acc_length_nxt = acc_length_r + ACC_LENGTH_W'(field.length);
           step_nxt       = step_e'(step_r + 1'b1);
           if (step_r == ST_SPS_FLAGS && !field.value[0]) begin
@@ -296,18 +302,24 @@ module alr_nal_hdr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       step_r        <= ST_IDLE;
-      acc_r         <= '0;
       acc_length_r  <= '0;
       frame_start_r <= 1'b0;
       vcl_r         <= 1'b0;
       out_valid_r   <= 1'b0;
     end else begin
       step_r        <= step_nxt;
-      acc_r         <= acc_nxt;
       acc_length_r  <= acc_length_nxt;
       frame_start_r <= frame_start_nxt;
       vcl_r         <= vcl_nxt;
       out_valid_r   <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      acc_r <= '0;
+    end else if (acc_load) begin
+      acc_r <= acc_nxt;
     end
   end
 
@@ -317,14 +329,19 @@ module alr_nal_hdr
     end
   end
 
-  assign o_valid       = out_valid_r;
-  assign o_bytes       = out_r;
+  assign o_valid = out_valid_r;
+  assign o_bytes = out_r;
   assign unused_inputs = ^{i_job, slice_r.first_in_frame, slice_r.last_in_frame};
-  assign o_busy        = (step_r != ST_IDLE) || (acc_length_r != '0) || out_valid_r;
+  assign o_idle = (step_r == ST_IDLE) && (acc_length_r == '0) && !out_valid_r;
+
+  // a byte waiting for the escape stage needs no clock
+  assign o_busy        = i_start || acc_load || (step_nxt != step_r)
+                         || (acc_length_nxt != acc_length_r) || (out_valid_nxt != out_valid_r)
+                         || (out_valid_nxt && can_emit);
 
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> o_idle)
   else $error("header started while the previous one is written");
 
   a_raw_aligned :

@@ -62,6 +62,24 @@ module tb_nal;
   logic          [   AXI_ID_W-1:0] bid;
   logic          [            1:0] bresp;
 
+  // the same unit on a clock gated by its busy
+  logic                            gated_clk;
+  logic                            gated_idle;
+  logic                            gated_busy;
+  logic                            gated_out_ready;
+  logic          [           31:0] gated_wrptr;
+  logic                            gated_report_valid;
+  frame_report_t                   gated_report;
+  logic                            gated_write_error;
+  logic                            gated_awvalid;
+  logic          [     ADDR_W-1:0] gated_awaddr;
+  logic          [  AXI_LEN_W-1:0] gated_awlen;
+  logic                            gated_wvalid;
+  logic          [  WR_DATA_W-1:0] gated_wdata;
+  logic          [WR_DATA_W/8-1:0] gated_wstrb;
+  logic                            gated_wlast;
+  logic                            gated_bready;
+
   always #1 clk = !clk;
 
   alr_nal u_dut (
@@ -156,6 +174,67 @@ module tb_nal;
     errors++;
     $error("%s", message);
   endfunction
+
+  alr_clk_gate u_gate (
+      .i_clk  (clk),
+      .i_en   (gated_busy | flush),
+      .i_rst_n(rst_n),
+      .o_clk  (gated_clk)
+  );
+
+  alr_nal gated (
+      .i_clk         (gated_clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (flush),
+      .o_idle        (gated_idle),
+      .o_busy        (gated_busy),
+      .i_jobs        (jobs),
+      .i_out_valid   (out_valid),
+      .o_out_ready   (gated_out_ready),
+      .i_out_item    (out_item),
+      .i_ring_base   (ring_base),
+      .i_ring_size   (ring_size),
+      .i_ring_rdptr  (rdptr),
+      .i_ring_restart(ring_restart),
+      .o_ring_wrptr  (gated_wrptr),
+      .o_report_valid(gated_report_valid),
+      .o_report      (gated_report),
+      .o_write_error (gated_write_error),
+      .o_awvalid     (gated_awvalid),
+      .i_awready     (awready),
+      .o_awid        (),
+      .o_awaddr      (gated_awaddr),
+      .o_awlen       (gated_awlen),
+      .o_awsize      (),
+      .o_awburst     (),
+      .o_awcache     (),
+      .o_awprot      (),
+      .o_wvalid      (gated_wvalid),
+      .i_wready      (wready),
+      .o_wdata       (gated_wdata),
+      .o_wstrb       (gated_wstrb),
+      .o_wlast       (gated_wlast),
+      .i_bvalid      (bvalid),
+      .o_bready      (gated_bready),
+      .i_bid         (bid),
+      .i_bresp       (bresp)
+  );
+
+  // a gated clock must never change what the unit does
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (gated_idle != idle || gated_busy != busy || gated_out_ready != out_ready
+          || gated_wrptr != wrptr || gated_report_valid != report_valid
+          || gated_write_error != write_error || gated_awvalid != awvalid
+          || gated_wvalid != wvalid || gated_bready != bready
+          || (report_valid && gated_report != report)
+          || (awvalid && (gated_awaddr != awaddr || gated_awlen != awlen))
+          || (wvalid && (gated_wdata != wdata || gated_wstrb != wstrb || gated_wlast != wlast)))
+      begin
+        fail($sformatf("cycle %0d: gated unit differs from the unit on the free clock", cycle));
+      end
+    end
+  end
 
   // bit writer of the expected headers
   function automatic void put_bits(ref bit bits[$], input longint value, input int length);
