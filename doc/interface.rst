@@ -188,7 +188,8 @@ Bits  Field       Access Reset Description
 ===== =========== ====== ===== ==============================================================
 
 With a bit at 0 the unit clock runs only while the unit has work, during an abort and during
-reset. The register does not change what the encoder produces.
+reset. A unit that only waits for an input, for downstream or for a memory reply has no work,
+so its clock is stopped. The register does not change what the encoder produces.
 
 **IRQ_STATUS and IRQ_ENABLE**
 
