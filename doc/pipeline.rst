@@ -156,8 +156,10 @@ Abort and clock gating
 ----------------------
 
 Every unit except ``alr_regs`` runs on its own gated clock, enabled by its ``o_busy``, by its
-bit of the clock-force register, during reset and during a flush. ``o_busy`` is high in any cycle
-in which an input valid is high or the unit holds work. During an abort ``i_flush`` is high. Each
+bit of the clock-force register, during reset and during a flush. ``o_busy`` is high in a cycle
+in which a register of the unit changes. A unit that only waits for an input, for downstream or
+for a RAM reply keeps its clock stopped, and the valid or ready that ends the wait raises
+``o_busy`` in the same cycle. During an abort ``i_flush`` is high. Each
 unit drops its work and returns to idle, except that ``alr_fetch`` and ``alr_nal`` complete every
 AXI burst already issued. ``o_idle`` reports that nothing is in flight, and the abort ends once
 every unit has reported idle.

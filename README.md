@@ -89,7 +89,7 @@ is reported without failing the run.
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 100% / 24.5% / 25.7% / 92.4% | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 18.2% / 24.5% / 25.7% / 92.4% | `make test` (`top.perf`) |
 | Bits against the exhaustive search, QP 12 to 51 | at most 3% more | 0.7% to 4.8% more | `make test` (`model_ffmpeg.default`) |
 | PSNR against the exhaustive search, QP 12 to 51 | at most 0.1 dB lower | up to 0.69 dB lower | `make test` (`model_ffmpeg.default`) |
 
@@ -117,8 +117,8 @@ Each line is a feature not yet built, a missed target or a failing test, with it
   and proved on its own, but it is not connected to `alr_cabac`, and stage 3 (the bypass merge
   and low update at four regular and eight bypass bins a cycle) is not built. Its throughput
   figure uses a testbench stand-in for stage 3.
-- The enable duty of `alr_cd` (100%) and `alr_cabac` (92.4%) at QP 37 is above 70%. Both units
-  keep their clocks while they hold output that downstream has not taken.
+- The enable duty of `alr_cabac` (92.4%) at QP 37 is above 70%. The unit keeps its clock while
+  it holds output that downstream has not taken.
 - Rate control (frame target, row QP, activity QP) and the hard byte cap are not built. A
   nonzero BYTE_CAP is refused at push, and every macroblock uses the job's QP, so a nonzero
   `mb_qp_delta` is never coded.
