@@ -269,15 +269,17 @@ cycle when the clock stops behind it.
 
 Every datapath register loads only in a cycle in which its stage valid or the handshake that
 delivers its operand is high. The registers below load in every clocked cycle. They are all
-control bits that must return to 0, and none of them is a datapath register.
+control bits, and none of them is a datapath register.
 
 ============================================ ================== ===============================
 Register                                     Module             Reason
 ============================================ ================== ===============================
-``sum_valid_r``, ``release_r``               ``alr_cd_load``    Valid of the block-sum stage
-                                                                and the release pulse
-``valid_r``                                  ``alr_cd_mbprep``  Valid bits of the seven stages
-``valid1_r``, ``valid2_r``                   ``alr_cd_blkprep`` Valid bits of both stages
+``sum_valid_r``, ``release_r``, ``loaded_r`` ``alr_cd_load``    Valid of the block-sum stage,
+                                                                the release pulse, half flags
+                                                                cleared by a release
+``valid_r``, ``ready_r``                     ``alr_cd_mbprep``  Stage valids, half flags
+``valid1_r``, ``valid2_r``, ``busy_r``,      ``alr_cd_blkprep`` Stage valids, set flags
+``full_r``                                                      cleared by a release
 ``p_valid_r``, ``a_valid_r``, ``t_valid_r``, ``alr_cd_engine``  Stage valids and result pulses
 ``c_valid_r``, ``mb_start_r``,
 ``blk_valid_r``, ``mb_valid_r``

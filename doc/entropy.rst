@@ -365,9 +365,8 @@ Register                                          Module            Reason
 ``state_r``                                       ``alr_nal``       Slice sequencing state
 ``step_r``, ``acc_length_r``, ``frame_start_r``,  ``alr_nal_hdr``   Header step and bit count,
 ``vcl_r``, ``out_valid_r``                                          output valid
-``out_valid_r``                                   ``alr_nal_epb``   Output valid
-``hold_r``, ``free_stale_r``, ``report_valid_r``, ``alr_nal_axi``   Free-space pipeline and
-``write_error_r``                                                   report and error pulses
+``free_stale_r``, ``report_valid_r``,             ``alr_nal_axi``   Free-space wake-up, report
+``write_error_r``                                                   and error pulses
 ================================================= ================= ==========================
 
 ``gap_r`` and ``free_r`` load in every cycle in which a chunk is offered, because the host may

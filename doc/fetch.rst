@@ -227,7 +227,6 @@ Register                                         Module                Reason
 ``s1_valid_r``, ``s2_valid_r``, ``s3_valid_r``,  ``alr_fetch_rowbuf``  Valid bits of the
 ``out_valid_r``                                                        address, RAM and read
                                                                        data stages
-``state_r``                                      ``alr_fetch_ctl``     Frame sequencing state
 ================================================ ===================== ======================
 
 The read data register of each row buffer bank inside ``alr_ram_sp`` loads only on a read of
