@@ -399,7 +399,8 @@ must match.
 A second writer runs on a clock gated by its own ``o_busy``, with the same inputs. In every
 cycle outside reset and flush the testbench checks that both give the same readies, idle and
 busy flags, write pointer, reports and error pulses, and the same address or write beat while
-it is valid.
+it is valid. The host's read pointer reaches both writers after random holds of up to 40
+cycles, so a chunk that waits for ring space often sees a single move of it.
 
 ==================== ===========================================================================
 Case                 Covered by

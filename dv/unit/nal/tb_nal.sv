@@ -39,6 +39,8 @@ module tb_nal;
   logic                            ring_restart = 1'b0;
   logic          [           31:0] rdptr;
   logic                            rdptr_write;
+  logic          [           31:0] host_rdptr;
+  int unsigned                     host_hold;
   logic          [           31:0] wrptr;
   logic                            report_valid;
   frame_report_t                   report;
@@ -94,7 +96,7 @@ module tb_nal;
       .i_out_item    (out_item),
       .i_ring_base   (ring_base),
       .i_ring_size   (ring_size),
-      .i_ring_rdptr  (rdptr),
+      .i_ring_rdptr  (host_rdptr),
       .i_ring_restart(ring_restart),
       .o_ring_wrptr  (wrptr),
       .o_report_valid(report_valid),
@@ -194,7 +196,7 @@ module tb_nal;
       .i_out_item    (out_item),
       .i_ring_base   (ring_base),
       .i_ring_size   (ring_size),
-      .i_ring_rdptr  (rdptr),
+      .i_ring_rdptr  (host_rdptr),
       .i_ring_restart(ring_restart),
       .o_ring_wrptr  (gated_wrptr),
       .o_report_valid(gated_report_valid),
@@ -219,6 +221,20 @@ module tb_nal;
       .i_bid         (bid),
       .i_bresp       (bresp)
   );
+
+  // the host publishes its read pointer after random holds of up to 40 cycles, so a chunk that
+  // waits for ring space often sees one move and then none
+  always @(posedge clk) begin
+    if (!rst_n || ring_restart) begin
+      host_rdptr <= rdptr;
+      host_hold  <= 0;
+    end else if (host_hold != 0) begin
+      host_hold <= host_hold - 1;
+    end else begin
+      host_rdptr <= rdptr;
+      host_hold  <= $urandom_range(0, 40);
+    end
+  end
 
   // a gated clock must never change what the unit does
   always @(posedge clk) begin
