@@ -143,6 +143,3 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - The paths from one unit's ready or valid into another unit's clock-gate enable, which the
   clock gating of `alr_cd`, `alr_fetch`, `alr_nbr`, `alr_chroma` and `alr_nal` adds, have not
   been timed, because only single units have been synthesized.
-- The `nal` unit test does not exercise a single move of the host read pointer while a chunk
-  waits for ring space. The writer's wake-up for the cycle in which its free count catches up
-  can be removed without the test failing.
