@@ -53,15 +53,23 @@ The cell count and area include every submodule and, for ``alr_se``, the two
        preparation stage one (``u_prep/one_attr_r``)
      - Item FIFO split into two halves
      - ``make synth SYN_UNIT=se``
-   * - ``alr_cd``
+   * - ``alr_cd`` before clock gating on work
      - 85,380
      - 10,981
      - +542.8 ps
      - Input ``i_rb_data`` through the source row sums (``u_load/sum_right_r``)
      - None
      - ``make synth SYN_UNIT=cd``
+   * - ``alr_cd``
+     - 84,775
+     - 10,925
+     - +329.2 ps
+     - Block counter ``u_blkprep/blk_r`` through the reference preparation start into the
+       output ``o_busy``
+     - ``o_busy`` formed from the cycles with work
+     - ``make synth SYN_UNIT=cd``
 
-The first ``alr_chroma`` row is the RTL before the change. The worst path of ``alr_cd`` between
+The first ``alr_chroma`` and ``alr_cd`` rows are the RTL before the change. The worst path of ``alr_cd`` between
 registers has +685.4 ps, in the engine's absolute-difference stage (``u_engine/t_pair_r``).
 
 Changes
@@ -95,11 +103,14 @@ change was needed.
 alr_cd
 ~~~~~~
 
-The unit meets timing as landed and was not changed.
+The unit met timing as landed. Its ``o_busy`` is now high only in cycles in which a register
+changes, and the start term of the reference preparation behind the fanout of ``blk_r`` became
+the worst path, to the output port with 30% of the period as its delay. At the top level
+``o_busy`` drives the clock gate of the unit directly.
 
 Not covered
 -----------
 
 Hold is not judged before the clock tree exists. The reports list hold slacks of -7.2 ps
-(``alr_chroma``), -8.0 ps (``alr_se``) and -15.0 ps (``alr_cd``) on paths from input ports with
+(``alr_chroma``), -8.0 ps (``alr_se``) and -8.0 ps (``alr_cd``) on paths from input ports with
 20 ps of minimum delay. Placement, routing and the fast corner have not been run on these units.

@@ -101,7 +101,7 @@ the same flow with its own file list). Hold is not meaningful before the clock t
 | --- | --- | --- | --- |
 | `alr_regs` | +480.5 ps | `alr_fd` | +342.5 ps |
 | `alr_fetch` | +93.5 ps | `alr_rec` | not measured on this tree |
-| `alr_cd` | +542.8 ps | `alr_chroma` | +144.7 ps |
+| `alr_cd` | +329.2 ps | `alr_chroma` | +144.7 ps |
 | `alr_rc` | +592.2 ps | `alr_se` | +198.5 ps |
 | `alr_nbr` | +287.2 ps | `alr_cabac` | +339.2 ps |
 | `alr_nal` | +454.0 ps | `alr_cabac_hpc` | +64.9 ps |
