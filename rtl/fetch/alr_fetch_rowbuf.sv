@@ -227,7 +227,7 @@ module alr_fetch_rowbuf
           addr = addr | s2_addr_r[r];
         end
       end
-      // the stage valids hold their power-up values until the first edge of reset clears them
+      // no bank access in reset, because the stage valids are random until its first edge
       en = |bank_sel[b] && i_rst_n;
     end
 
