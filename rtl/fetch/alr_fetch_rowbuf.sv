@@ -227,7 +227,8 @@ module alr_fetch_rowbuf
           addr = addr | s2_addr_r[r];
         end
       end
-      en = |bank_sel[b];
+      // no bank access in reset, because the stage valids are random until its first edge
+      en = |bank_sel[b] && i_rst_n;
     end
 
     alr_ram_sp #(

@@ -90,7 +90,7 @@ is reported without failing the run.
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 100% / 15.9% / 21.8% / 96.9% | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 18.2% / 15.9% / 21.8% / 96.9% | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 52.8 / 72.1 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.36% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -106,7 +106,7 @@ the same flow with its own file list). Hold is not meaningful before the clock t
 | --- | --- | --- | --- |
 | `alr_regs` | +480.5 ps | `alr_fd` | +342.5 ps |
 | `alr_fetch` | +93.5 ps | `alr_rec` | not measured on this tree |
-| `alr_cd` | +563.4 ps | `alr_chroma` | +144.7 ps |
+| `alr_cd` | +329.2 ps | `alr_chroma` | +144.7 ps |
 | `alr_rc` | +592.2 ps | `alr_se` | +198.5 ps |
 | `alr_nbr` | +287.2 ps | `alr_cabac` | +339.2 ps |
 | `alr_nal` | +454.0 ps | `alr_cabac_hpc` | +64.9 ps |
@@ -122,8 +122,8 @@ Each line is a feature not yet built, a missed target or a failing test, with it
   and proved on its own, but it is not connected to `alr_cabac`, and stage 3 (the bypass merge
   and low update at four regular and eight bypass bins a cycle) is not built. Its throughput
   figure uses a testbench stand-in for stage 3.
-- The enable duty of `alr_cd` (100%) and `alr_cabac` (96.9%) at QP 37 is above 70%. Both units
-  keep their clocks while they hold output that downstream has not taken.
+- The enable duty of `alr_cabac` (96.9%) at QP 37 is above 70%. The unit keeps its clock while
+  it holds output that downstream has not taken.
 - Rate control (frame target, row QP, activity QP) and the hard byte cap are not built. A
   nonzero BYTE_CAP is refused at push, and every macroblock uses the job's QP, so a nonzero
   `mb_qp_delta` is never coded.
@@ -152,3 +152,6 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - The frame alternating Intra 16x16 and Intra 8x8 averages 117.7 loop cycles per macroblock
   (target 64), and `alr_fd` and `alr_rec` are enabled 52.8 and 72.1 cycles per macroblock at
   QP 37 (target 44), because the first build decides sequentially.
+- The paths from one unit's ready or valid into another unit's clock-gate enable, which the
+  clock gating of `alr_cd`, `alr_fetch`, `alr_nbr`, `alr_chroma` and `alr_nal` adds, have not
+  been timed, because only single units have been synthesized.
