@@ -1,10 +1,12 @@
 module alr_cabac
   import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
   import alr_cabac_pkg::*;
 #(
+    parameter int unsigned CONTEXTS        = CTX_COUNT,
     parameter int unsigned REG_FIFO_DEPTH  = 8,
     parameter int unsigned BYP_FIFO_DEPTH  = 8,
-    parameter int unsigned DESC_FIFO_DEPTH = 8
+    parameter int unsigned DESC_FIFO_DEPTH = 16
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -34,41 +36,67 @@ module alr_cabac
   localparam int unsigned BYP_GROUP_W = BYP_LANE_CNT_W + BYP_LANES;
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_FIFO_DEPTH + 1);
   localparam int unsigned OUT_FIFO_DEPTH = 2;
+  localparam int unsigned CODED_FIFO_DEPTH = 2;
 
   // input groups
-  logic                                      reg_head_valid;
-  logic                                      reg_pop;
-  logic       [          REG_LANE_CNT_W-1:0] reg_head_count;
-  reg_entry_t [               REG_LANES-1:0] reg_head_entries;
-  logic                                      byp_head_valid;
-  logic                                      byp_pop;
-  logic       [          BYP_LANE_CNT_W-1:0] byp_head_count;
-  logic       [               BYP_LANES-1:0] byp_head_bins;
+  logic                                         reg_head_valid;
+  logic                                         reg_pop;
+  logic        [            REG_LANE_CNT_W-1:0] reg_head_count;
+  reg_entry_t  [                 REG_LANES-1:0] reg_head_entries;
+  logic                                         byp_head_valid;
+  logic                                         byp_pop;
+  logic        [            BYP_LANE_CNT_W-1:0] byp_head_count;
+  logic        [                 BYP_LANES-1:0] byp_head_bins;
+  logic        [  $clog2(REG_FIFO_DEPTH+1)-1:0] reg_fifo_count;
+  logic        [  $clog2(BYP_FIFO_DEPTH+1)-1:0] byp_fifo_count;
 
-  // coder pipeline
-  logic                                      credit_ok;
-  logic                                      init_busy;
-  logic                                      init_done;
-  logic                                      seq_busy;
-  logic                                      seq_op_valid;
-  op_t                                       seq_op;
-  logic                                      ctx_op_valid;
-  arith_op_t                                 ctx_op;
-  logic       [                         1:0] arith_in_flight;
-  logic                                      desc_push;
-  desc_t                                     desc_in;
-  logic                                      desc_ready;
-  logic                                      desc_valid;
-  logic                                      desc_pop;
-  desc_t                                     desc_head;
-  logic       [            DESC_COUNT_W-1:0] desc_count;
-  logic                                      pack_busy;
-  logic                                      item_push;
-  out_item_t                                 item;
-  logic                                      out_fifo_ready;
-  logic       [$clog2(OUT_FIFO_DEPTH+1)-1:0] out_count;
-  logic       [$clog2(REG_FIFO_DEPTH+1)-1:0] reg_fifo_count;
-  logic       [$clog2(BYP_FIFO_DEPTH+1)-1:0] byp_fifo_count;
+  // stages 1 and 2
+  logic                                         front_busy;
+  logic                                         bin_valid;
+  logic                                         bin_ready;
+  logic        [            REG_LANE_CNT_W-1:0] bin_count;
+  hpc_bin_t    [                     GROUP-1:0] lane_bins;
+  logic                                         token_valid;
+  logic                                         token_ready;
+  seg_kind_e                                    token_kind;
+  slice_info_t                                  token_slice;
+  logic                                         hpc_idle;
+  logic                                         hpc_busy;
+  logic                                         init_ready;
+  logic                                         result_valid;
+  logic        [            REG_LANE_CNT_W-1:0] result_count;
+  hpc_result_t [                     GROUP-1:0] results;
+
+  // stage 3
+  logic                                         coded_push;
+  coded_t                                       coded_in;
+  logic                                         coded_ready;
+  logic                                         coded_valid;
+  logic                                         coded_pop;
+  coded_t                                       coded_head;
+  logic        [$clog2(CODED_FIFO_DEPTH+1)-1:0] coded_count;
+  logic                                         credit_ok;
+  logic                                         merge_idle;
+  logic                                         merge_busy;
+  logic                                         seg_valid;
+  segment_t                                     seg;
+  logic                                         chunk_valid;
+  logic        [                   CHUNK_W-1:0] chunk;
+  logic                                         low_top;
+  seg_info_t                                    info;
+  logic        [                           2:0] low_in_flight;
+  logic                                         desc_push;
+  desc_t                                        desc_in;
+  logic                                         desc_ready;
+  logic                                         desc_valid;
+  logic                                         desc_pop;
+  desc_t                                        desc_head;
+  logic        [              DESC_COUNT_W-1:0] desc_count;
+  logic                                         pack_busy;
+  logic                                         item_push;
+  out_item_t                                    item;
+  logic                                         out_fifo_ready;
+  logic        [  $clog2(OUT_FIFO_DEPTH+1)-1:0] out_count;
 
   alr_fifo #(
       .WIDTH(REG_GROUP_W),
@@ -102,11 +130,7 @@ module alr_cabac
       .o_count(byp_fifo_count)
   );
 
-  // every step in flight may leave one descriptor, so issue only with room for all of them
-  assign credit_ok = 32'(desc_count) + 32'(seq_op_valid) + 32'(ctx_op_valid) + 32'(arith_in_flight)
-      < DESC_FIFO_DEPTH;
-
-  alr_cabac_seq u_seq (
+  alr_cabac_front u_front (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
@@ -114,40 +138,118 @@ module alr_cabac
       .o_reg_pop    (reg_pop),
       .i_reg_count  (reg_head_count),
       .i_reg_entries(reg_head_entries),
+      .o_bin_valid  (bin_valid),
+      .i_bin_ready  (bin_ready),
+      .o_bin_count  (bin_count),
+      .o_bins       (lane_bins),
+      .o_token_valid(token_valid),
+      .i_token_ready(token_ready),
+      .o_token_kind (token_kind),
+      .o_token_slice(token_slice),
+      .o_busy       (front_busy)
+  );
+
+  // a slice token waits until the range coder is empty, so it stays in bin order
+  assign token_ready = hpc_idle && coded_ready;
+
+  alr_cabac_hpc #(
+      .CONTEXTS(CONTEXTS)
+  ) u_hpc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .o_idle      (hpc_idle),
+      .o_busy      (hpc_busy),
+      .i_init_valid(token_valid && token_ready && (token_kind == SEG_START)),
+      .o_init_ready(init_ready),
+      .i_init_qp   (token_slice.slice_qp),
+      .i_valid     (bin_valid),
+      .o_ready     (bin_ready),
+      .i_count     (bin_count),
+      .i_bins      (lane_bins),
+      .o_valid     (result_valid),
+      .i_ready     (coded_ready),
+      .o_count     (result_count),
+      .o_results   (results)
+  );
+
+  always_comb begin
+    coded_in         = '0;
+    coded_in.kind    = SEG_BINS;
+    coded_in.count   = result_count;
+    coded_in.results = results;
+    coded_push       = result_valid;
+    if (!result_valid) begin
+      coded_in.count = '0;
+      coded_in.kind  = token_kind;
+      coded_in.slice = token_slice;
+      coded_push     = token_valid && token_ready;
+    end
+  end
+
+  alr_fifo #(
+      .WIDTH($bits(coded_t)),
+      .DEPTH(CODED_FIFO_DEPTH)
+  ) u_coded_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(coded_push),
+      .o_ready(coded_ready),
+      .i_data (coded_in),
+      .o_valid(coded_valid),
+      .i_ready(coded_pop),
+      .o_data (coded_head),
+      .o_count(coded_count)
+  );
+
+  // every segment in flight may leave one descriptor, so issue only with room for all of them
+  assign credit_ok = 32'(desc_count) + 32'(seg_valid) + 32'(low_in_flight) + 32'(desc_push)
+      < DESC_FIFO_DEPTH;
+
+  alr_cabac_merge u_merge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_coded_valid(coded_valid),
+      .o_coded_pop  (coded_pop),
+      .i_coded      (coded_head),
       .i_byp_valid  (byp_head_valid),
       .o_byp_pop    (byp_pop),
       .i_byp_count  (byp_head_count),
       .i_byp_bins   (byp_head_bins),
       .i_credit_ok  (credit_ok),
-      .i_init_done  (init_done),
-      .o_op_valid   (seq_op_valid),
-      .o_op         (seq_op),
-      .o_busy       (seq_busy)
+      .o_seg_valid  (seg_valid),
+      .o_seg        (seg),
+      .o_idle       (merge_idle),
+      .o_busy       (merge_busy)
   );
 
-  alr_cabac_ctx u_ctx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_op_valid (seq_op_valid),
-      .i_op       (seq_op),
-      .o_init_busy(init_busy),
-      .o_init_done(init_done),
-      .o_op_valid (ctx_op_valid),
-      .o_op       (ctx_op)
+  alr_cabac_low u_low (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_seg_valid  (seg_valid),
+      .i_seg        (seg),
+      .o_chunk_valid(chunk_valid),
+      .o_chunk      (chunk),
+      .o_low_top    (low_top),
+      .o_info       (info),
+      .o_in_flight  (low_in_flight)
   );
 
-  alr_cabac_arith u_arith (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_op_valid  (ctx_op_valid),
-      .i_op        (ctx_op),
-      .o_desc_valid(desc_push),
-      .o_desc      (desc_in),
-      .o_bits_valid(o_bits_valid),
-      .o_bits      (o_bits),
-      .o_in_flight (arith_in_flight)
+  alr_cabac_emit u_emit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_chunk_valid(chunk_valid),
+      .i_chunk      (chunk),
+      .i_low_top    (low_top),
+      .i_info       (info),
+      .o_desc_valid (desc_push),
+      .o_desc       (desc_in),
+      .o_bits_valid (o_bits_valid),
+      .o_bits       (o_bits)
   );
 
   alr_fifo #(
@@ -195,12 +297,15 @@ module alr_cabac
       .o_count(out_count)
   );
 
-  assign o_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && !seq_op_valid && !init_busy && !init_done
-      && !ctx_op_valid && (arith_in_flight == '0) && !desc_valid && !pack_busy && (out_count == '0)
-      && !o_bits_valid;
+  assign o_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && !bin_valid && hpc_idle
+      && (coded_count == '0) && merge_idle && (low_in_flight == '0) && !desc_push && !desc_valid
+      && !pack_busy && (out_count == '0) && !o_bits_valid;
 
-  assign o_busy = i_reg_valid || i_byp_valid || seq_busy || init_busy || init_done || ctx_op_valid
-      || (arith_in_flight != '0) || desc_valid || o_out_valid || o_bits_valid;
+  // The clock runs only for a step that can be taken in this cycle. Work held up by alr_nal
+  // needs no clock until alr_nal takes an item, because every stage after the merge has room.
+  assign o_busy = (i_reg_valid && o_reg_ready) || (i_byp_valid && o_byp_ready)
+      || front_busy || (hpc_busy && !(result_valid && !coded_ready)) || merge_busy || (low_in_flight != '0)
+      || desc_push || o_bits_valid || (desc_valid && out_fifo_ready) || (o_out_valid && i_out_ready);
 
 `ifndef SYNTHESIS
   a_desc_room :
@@ -240,6 +345,16 @@ module alr_cabac
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_out_valid && !o_bits_valid)
   else $error("idle with output pending");
+
+  a_init_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    token_valid && token_ready && (token_kind == SEG_START) |-> init_ready)
+  else $error("slice start refused by the range coder");
+
+  a_token_after_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    token_valid && token_ready |-> !result_valid)
+  else $error("slice token taken while results are pending");
 `endif
 
 endmodule

@@ -24,6 +24,8 @@ module alr_cabac_pack
   logic                     started_nxt;
   logic [OUTSTANDING_W-1:0] run_left_r;
   logic [OUTSTANDING_W-1:0] run_left_nxt;
+  logic [   TAIL_LEN_W-1:0] tail_done_r;
+  logic [   TAIL_LEN_W-1:0] tail_done_nxt;
   logic [              6:0] acc_r;
   logic [              6:0] acc_nxt;
   logic [              2:0] acc_length_r;
@@ -32,12 +34,14 @@ module alr_cabac_pack
   logic                     step;
   logic                     lead;
   logic [OUTSTANDING_W-1:0] run;
-  logic [OUTSTANDING_W+1:0] total;
-  logic                     fits;
-  logic                     run_fills;
+  logic [   TAIL_LEN_W-1:0] tail_done;
+  logic [   TAIL_LEN_W-1:0] tail_left;
+  logic [      COUNT_W-1:0] room;
   logic [      COUNT_W-1:0] run_take;
-  logic [              2:0] tail_take;
+  logic [      COUNT_W-1:0] tail_take;
+  logic                     done;
   logic [      COUNT_W-1:0] chunk_length;
+  logic [   CHUNK_BITS-1:0] tail_top;
   logic [   CHUNK_BITS-1:0] lead_field;
   logic [   CHUNK_BITS-1:0] run_field;
   logic [   CHUNK_BITS-1:0] tail_field;
@@ -47,38 +51,40 @@ module alr_cabac_pack
 
   assign step = i_desc_valid && i_out_ready;
 
-  // bits taken from the descriptor in this cycle
+  // up to 16 bits of the descriptor in this cycle, lead first, then run, then tail
   always_comb begin
-    lead = i_desc.lead_valid && !started_r;
-    run = started_r ? run_left_r : i_desc.run_length;
-    total = (OUTSTANDING_W + 2)'(lead) + (OUTSTANDING_W + 2)'(run)
-        + (OUTSTANDING_W + 2)'(i_desc.tail_length);
-    fits = total <= (OUTSTANDING_W + 2)'(CHUNK_BITS);
-    run_fills = (OUTSTANDING_W + 1)'(run) + (OUTSTANDING_W + 1)'(lead) >= (OUTSTANDING_W + 1)'(CHUNK_BITS);
+    lead      = i_desc.lead_valid && !started_r;
+    run       = started_r ? run_left_r : i_desc.run_length;
+    tail_done = started_r ? tail_done_r : '0;
+    tail_left = i_desc.tail_length - tail_done;
+    room      = COUNT_W'(CHUNK_BITS) - COUNT_W'(lead);
 
-    if (fits) begin
-      run_take  = COUNT_W'(run);
-      tail_take = i_desc.tail_length;
-    end else if (run_fills) begin
-      run_take  = COUNT_W'(CHUNK_BITS) - COUNT_W'(lead);
-      tail_take = '0;
+    if (run >= OUTSTANDING_W'(room)) begin
+      run_take = room;
     end else begin
-      run_take  = COUNT_W'(run);
-      tail_take = '0;
+      run_take = COUNT_W'(run);
     end
-    chunk_length = COUNT_W'(lead) + run_take + COUNT_W'(tail_take);
+    if (32'(tail_left) >= 32'(room - run_take)) begin
+      tail_take = room - run_take;
+    end else begin
+      tail_take = COUNT_W'(tail_left);
+    end
+    done          = (OUTSTANDING_W'(run_take) == run) && (32'(tail_take) == 32'(tail_left));
+    chunk_length  = COUNT_W'(lead) + run_take + tail_take;
 
-    lead_field = lead ? {i_desc.lead_bit, {(CHUNK_BITS - 1) {1'b0}}} : '0;
-    run_field = i_desc.lead_bit ? '0 : (~({CHUNK_BITS{1'b1}} >> run_take) >> lead);
-    tail_field = (({i_desc.tail, {(CHUNK_BITS - TAIL_MAX) {1'b0}}} & ~({CHUNK_BITS{1'b1}} >> tail_take))
-        >> (COUNT_W'(lead) + run_take));
-    chunk = lead_field | run_field | tail_field;
+    tail_top      = CHUNK_BITS'((i_desc.tail << tail_done) >> (TAIL_W - CHUNK_BITS));
+    lead_field    = lead ? {i_desc.lead_bit, {(CHUNK_BITS - 1) {1'b0}}} : '0;
+    run_field     = i_desc.lead_bit ? '0 : (~({CHUNK_BITS{1'b1}} >> run_take) >> lead);
+    tail_field    = (tail_top & ~({CHUNK_BITS{1'b1}} >> tail_take)) >> (COUNT_W'(lead) + run_take);
+    chunk         = lead_field | run_field | tail_field;
 
-    started_nxt = started_r;
-    run_left_nxt = run_left_r;
+    started_nxt   = started_r;
+    run_left_nxt  = run_left_r;
+    tail_done_nxt = tail_done_r;
     if (step && (i_desc.kind == DESC_BITS)) begin
-      started_nxt  = !fits;
-      run_left_nxt = run - OUTSTANDING_W'(run_take);
+      started_nxt   = !done;
+      run_left_nxt  = run - OUTSTANDING_W'(run_take);
+      tail_done_nxt = tail_done + TAIL_LEN_W'(tail_take);
     end
   end
 
@@ -116,7 +122,7 @@ module alr_cabac_pack
           end
         end
         default: begin
-          o_desc_pop = fits;
+          o_desc_pop = done;
           if (merged_length >= (COUNT_W + 1)'(16)) begin
             o_out_valid        = 1'b1;
             o_out_item.count   = 2'd2;
@@ -143,11 +149,13 @@ module alr_cabac_pack
     if (!i_rst_n || i_flush) begin
       started_r    <= 1'b0;
       run_left_r   <= '0;
+      tail_done_r  <= '0;
       acc_r        <= '0;
       acc_length_r <= '0;
     end else begin
       started_r    <= started_nxt;
       run_left_r   <= run_left_nxt;
+      tail_done_r  <= tail_done_nxt;
       acc_r        <= acc_nxt;
       acc_length_r <= acc_length_nxt;
     end
@@ -168,7 +176,7 @@ module alr_cabac_pack
 
   a_tail_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_desc_valid && (i_desc.kind == DESC_BITS) |-> 32'(i_desc.tail_length) <= TAIL_MAX)
+    i_desc_valid && (i_desc.kind == DESC_BITS) |-> 32'(i_desc.tail_length) <= TAIL_W)
   else $error("descriptor tail of %0d bits", i_desc.tail_length);
 `endif
 

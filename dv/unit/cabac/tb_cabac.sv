@@ -507,7 +507,7 @@ module tb_cabac;
   task automatic count_coding();
     forever begin
       @(posedge clk);
-      if (u_dut.seq_op_valid) coding_cycles++;
+      if (u_dut.seg_valid) coding_cycles++;
     end
   endtask
 

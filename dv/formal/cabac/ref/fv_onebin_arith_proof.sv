@@ -1,6 +1,6 @@
-module fv_cabac_arith
+module fv_onebin_arith_proof
   import alr_pkg::*;
-  import alr_cabac_pkg::*;
+  import fv_onebin_pkg::*;
 (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -30,7 +30,7 @@ module fv_cabac_arith
     assume (i_kind <= 3'(OP_END));
   end
 
-  alr_cabac_lps u_lps (
+  fv_onebin_lps u_lps (
       .i_state         (i_state),
       .o_range_lps     (range_lps),
       .o_range_lps_norm(range_lps_norm),
@@ -48,7 +48,7 @@ module fv_cabac_arith
   assign op.mb_last        = i_mb_last;
   assign op.slice          = i_slice;
 
-  alr_cabac_arith u_arith (
+  fv_onebin_arith u_arith (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),

@@ -1,5 +1,5 @@
-module alr_cabac_lps
-  import alr_cabac_pkg::*;
+module fv_onebin_lps
+  import fv_onebin_pkg::*;
 (
     input  logic [STATE_W-1:0]              i_state,
     output logic [        3:0][        7:0] o_range_lps,
@@ -8,7 +8,7 @@ module alr_cabac_lps
     output logic [STATE_W-1:0]              o_next_lps
 );
 
-  alr_cabac_lps_rom u_rom (
+  fv_onebin_lps_rom u_rom (
       .i_state    (i_state),
       .o_range_lps(o_range_lps),
       .o_next_lps (o_next_lps)

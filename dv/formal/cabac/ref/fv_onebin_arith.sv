@@ -1,6 +1,6 @@
-module alr_cabac_arith
+module fv_onebin_arith
   import alr_pkg::*;
-  import alr_cabac_pkg::*;
+  import fv_onebin_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

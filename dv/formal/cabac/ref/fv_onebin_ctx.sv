@@ -1,6 +1,6 @@
-module alr_cabac_ctx
+module fv_onebin_ctx
   import alr_pkg::*;
-  import alr_cabac_pkg::*;
+  import fv_onebin_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -126,7 +126,7 @@ module alr_cabac_ctx
   assign current = ctx_r[i_op.ctx];
   assign lps     = i_op.bin != current.mps;
 
-  alr_cabac_lps u_lps (
+  fv_onebin_lps u_lps (
       .i_state         (current.state),
       .o_range_lps     (range_lps),
       .o_range_lps_norm(range_lps_norm),

@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_cabac_merge.sv fv_cabac_merge.sv --top fv_cabac_merge
+prep -top fv_cabac_merge
+
+[files]
+../../../rtl/pkg/alr_pkg.sv
+../../../rtl/cabac/alr_cabac_hpc_pkg.sv
+../../../rtl/cabac/alr_cabac_pkg.sv
+../../../rtl/cabac/alr_cabac_merge.sv
+fv_cabac_merge.sv

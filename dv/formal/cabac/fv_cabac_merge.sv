@@ -1,0 +1,174 @@
+module fv_cabac_merge
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_flush,
+    input logic                        i_coded_valid,
+    input coded_t                      i_coded,
+    input logic                        i_byp_valid,
+    input logic   [BYP_LANE_CNT_W-1:0] i_byp_count,
+    input logic   [     BYP_LANES-1:0] i_byp_bins,
+    input logic                        i_credit_ok
+);
+
+  localparam int unsigned INDEX_W = 8;
+
+  logic                          coded_pop;
+  logic                          byp_pop;
+  logic                          seg_valid;
+  segment_t                      seg;
+  logic                          idle;
+  logic                          busy;
+
+  // Only bypass bin number marked is a one. The marker is a register with no reset that only
+  // keeps its value, so the solver picks it once for the whole trace. Because the merge never
+  // looks at bin values, a bin moved out of order would show as the marker out of place.
+  logic     [       INDEX_W-1:0] marked;
+
+  logic                          past_r = 1'b0;
+  logic                          coded_valid_r;
+  logic                          coded_pop_r;
+  coded_t                        coded_r;
+  logic                          byp_valid_r;
+  logic                          byp_pop_r;
+  logic     [BYP_LANE_CNT_W-1:0] byp_count_r;
+  logic     [     BYP_LANES-1:0] byp_bins_r;
+  logic     [       INDEX_W-1:0] in_index_r;
+  logic     [       INDEX_W-1:0] out_index_r;
+  logic     [   BYP_COUNT_W-1:0] owed_r;
+  logic     [REG_LANE_CNT_W-1:0] next_lane_r;
+
+  logic     [       INDEX_W-1:0] out_index_nxt;
+  logic     [   BYP_COUNT_W-1:0] owed_nxt;
+  logic     [REG_LANE_CNT_W-1:0] next_lane_nxt;
+  logic                          order_ok;
+  logic                          values_ok;
+
+  alr_cabac_merge u_merge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_coded_valid(i_coded_valid),
+      .o_coded_pop  (coded_pop),
+      .i_coded      (i_coded),
+      .i_byp_valid  (i_byp_valid),
+      .o_byp_pop    (byp_pop),
+      .i_byp_count  (i_byp_count),
+      .i_byp_bins   (i_byp_bins),
+      .i_credit_ok  (i_credit_ok),
+      .o_seg_valid  (seg_valid),
+      .o_seg        (seg),
+      .o_idle       (idle),
+      .o_busy       (busy)
+  );
+
+  // inputs behave as fifo heads: groups of bins only, held until taken
+  always_ff @(posedge i_clk) begin
+    marked <= marked;
+  end
+
+  always_ff @(posedge i_clk) begin
+    past_r        <= 1'b1;
+    coded_valid_r <= i_coded_valid;
+    coded_pop_r   <= coded_pop;
+    coded_r       <= i_coded;
+    byp_valid_r   <= i_byp_valid;
+    byp_pop_r     <= byp_pop;
+    byp_count_r   <= i_byp_count;
+    byp_bins_r    <= i_byp_bins;
+  end
+
+  always_comb begin
+    if (!past_r) begin
+      assume (!i_rst_n);
+    end
+    assume (!i_flush);
+    assume (i_coded.kind == SEG_BINS);
+    assume ((i_coded.count != '0) && (32'(i_coded.count) <= SEG_SLOTS));
+    assume ((i_byp_count != '0) && (32'(i_byp_count) <= BYP_LANES));
+    if (past_r && i_rst_n && coded_valid_r && !coded_pop_r) begin
+      assume (i_coded_valid && (i_coded == coded_r));
+    end
+    if (past_r && i_rst_n && byp_valid_r && !byp_pop_r) begin
+      assume (i_byp_valid && (i_byp_count == byp_count_r) && (i_byp_bins == byp_bins_r));
+    end
+    for (int lane = 0; lane < BYP_LANES; lane++) begin
+      if (lane < 32'(i_byp_count)) begin
+        assume (i_byp_bins[lane] == (INDEX_W'(32'(in_index_r) + lane) == marked));
+      end
+    end
+  end
+
+  // The segment leaves one cycle after its issue, so it is checked against the group held
+  // then. Every bypass run must continue the bypass stream, a regular bin may follow only
+  // once the bypass bins of the bin before it are all out, and the regular bins of a group
+  // leave once each, in lane order.
+  always_comb begin
+    logic [BYP_COUNT_W-1:0] owed;
+    logic [    INDEX_W-1:0] position;
+    order_ok      = 1'b1;
+    values_ok     = 1'b1;
+    owed          = owed_r;
+    position      = out_index_r;
+    next_lane_nxt = next_lane_r;
+
+    order_ok &= BYP_COUNT_W'(seg.run_length[0]) <= owed;
+    owed = owed - BYP_COUNT_W'(seg.run_length[0]);
+    for (int bin = 0; bin < SEG_BYPASS; bin++) begin
+      if (bin < 32'(seg.run_length[0])) begin
+        values_ok &= seg.run_bins[0][32'(seg.run_length[0])-1-bin] == (position == marked);
+        position = position + 1'b1;
+      end
+    end
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      if (seg.slot_valid[lane]) begin
+        order_ok &= (owed == '0) && (32'(next_lane_nxt) == lane);
+        order_ok &= BYP_COUNT_W'(seg.run_length[lane+1]) <= coded_r.results[lane].tag.bypass_count;
+        owed = coded_r.results[lane].tag.bypass_count - BYP_COUNT_W'(seg.run_length[lane+1]);
+        next_lane_nxt = next_lane_nxt + 1'b1;
+        for (int bin = 0; bin < SEG_BYPASS; bin++) begin
+          if (bin < 32'(seg.run_length[lane+1])) begin
+            values_ok &= seg.run_bins[lane+1][32'(seg.run_length[lane+1])-1-bin] == (position == marked);
+            position = position + 1'b1;
+          end
+        end
+      end else begin
+        order_ok &= seg.run_length[lane+1] == '0;
+      end
+    end
+    if ((owed == '0) && (next_lane_nxt == coded_r.count)) begin
+      next_lane_nxt = '0;
+    end
+    owed_nxt      = owed;
+    out_index_nxt = position;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_index_r  <= '0;
+      out_index_r <= '0;
+      owed_r      <= '0;
+      next_lane_r <= '0;
+    end else begin
+      if (byp_pop) begin
+        in_index_r <= in_index_r + INDEX_W'(i_byp_count);
+      end
+      if (seg_valid) begin
+        out_index_r <= out_index_nxt;
+        owed_r      <= owed_nxt;
+        next_lane_r <= next_lane_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (past_r && i_rst_n && seg_valid) begin
+      assert (order_ok);
+      assert (values_ok);
+    end
+  end
+
+endmodule

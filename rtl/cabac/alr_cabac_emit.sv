@@ -1,0 +1,314 @@
+module alr_cabac_emit
+  import alr_pkg::*;
+  import alr_cabac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    input logic                    i_chunk_valid,
+    input logic      [CHUNK_W-1:0] i_chunk,
+    input logic                    i_low_top,
+    input seg_info_t               i_info,
+
+    output logic  o_desc_valid,
+    output desc_t o_desc,
+
+    output logic     o_bits_valid,
+    output mb_bits_t o_bits
+);
+
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = {{(OUTSTANDING_W - 3) {1'b1}}, 3'b000};
+  localparam int unsigned MB_SUM_W = MB_BITS_W + 1;
+  localparam int unsigned INDEX_W = $clog2(CHUNK_W);
+
+  // pending bits: a head bit of 0 and the ones after it, which a carry still can change
+  logic                            head_valid_r;
+  logic                            head_valid_nxt;
+  logic                            head_dropped_r;
+  logic                            head_dropped_nxt;
+  logic        [OUTSTANDING_W-1:0] ones_r;
+  logic        [OUTSTANDING_W-1:0] ones_nxt;
+
+  logic                            first_r;
+  logic                            drop_tail;
+  logic                            events_r;
+  logic                            events_nxt;
+  logic                            first_put_r;
+  logic                            first_put_nxt;
+  logic        [     MB_SUM_W-1:0] mb_bits_r;
+  logic        [     MB_SUM_W-1:0] mb_sum;
+  logic        [     MB_SUM_W-1:0] mb_bits_nxt;
+  logic        [    MB_ADDR_W-1:0] mb_addr_r;
+  logic        [             31:0] slice_bins_r;
+  slice_info_t                     slice_r;
+
+  logic                            desc_valid_r;
+  desc_t                           desc_r;
+  desc_t                           desc_nxt;
+  logic                            desc_push;
+  logic                            bits_valid_r;
+  mb_bits_t                        bits_r;
+
+  logic        [      CHUNK_W-1:0] mask;
+  logic        [      CHUNK_W-1:0] zeros;
+  logic                            carry;
+  logic                            has_zero;
+  logic        [      INDEX_W-1:0] last_zero;
+  logic        [       TAIL_W-1:0] aligned;
+  logic        [   TAIL_LEN_W-1:0] before_zero;
+  logic                            coded;
+
+  assign coded    = i_chunk_valid && (i_info.kind == SEG_BINS);
+  assign mask     = ~({CHUNK_W{1'b1}} << i_info.shift);
+  assign zeros    = ~i_chunk & mask;
+  assign carry    = i_chunk[i_info.shift];
+  assign has_zero = zeros != '0;
+  assign aligned  = TAIL_W'({i_chunk, {TAIL_W{1'b0}}} >> i_info.shift);
+
+  // the newest zero becomes the next head
+  always_comb begin
+    last_zero = '0;
+    for (int index = CHUNK_W - 1; index >= 0; index--) begin
+      if (zeros[index]) begin
+        last_zero = INDEX_W'(index);
+      end
+    end
+    before_zero = TAIL_LEN_W'(i_info.shift) - TAIL_LEN_W'(last_zero) - 1'b1;
+  end
+
+  // The first bit of a slice is never written. It is the oldest bit of the first chunk, and
+  // it either leads the tail or becomes the head.
+  assign drop_tail = first_r && (i_info.shift != '0)
+      && (i_info.stop || (32'(last_zero) + 1 != 32'(i_info.shift)));
+
+  // firm bits of the segment and the new pending bits
+  always_comb begin
+    desc_nxt            = '0;
+    desc_nxt.kind       = DESC_BITS;
+    desc_nxt.slice      = slice_r;
+    desc_nxt.run_length = ones_r;
+    desc_nxt.tail       = aligned;
+    desc_push           = 1'b0;
+    head_valid_nxt      = head_valid_r;
+    head_dropped_nxt    = head_dropped_r;
+    ones_nxt            = ones_r;
+
+    if (i_info.stop) begin
+      desc_push            = 1'b1;
+      desc_nxt.lead_valid  = carry || (head_valid_r && !head_dropped_r);
+      desc_nxt.lead_bit    = carry;
+      desc_nxt.tail        = aligned | (TAIL_W'(1) << (TAIL_W - 1 - 32'(i_info.shift)));
+      desc_nxt.tail_length = TAIL_LEN_W'(i_info.shift) + 1'b1;
+      head_valid_nxt       = 1'b0;
+      head_dropped_nxt     = 1'b0;
+      ones_nxt             = '0;
+    end else if (carry) begin
+      desc_push           = 1'b1;
+      desc_nxt.lead_valid = 1'b1;
+      desc_nxt.lead_bit   = 1'b1;
+      head_dropped_nxt    = 1'b0;
+      if (has_zero) begin
+        desc_nxt.tail_length = before_zero;
+        head_valid_nxt       = 1'b1;
+        ones_nxt             = OUTSTANDING_W'(last_zero);
+      end else begin
+        // the last zero of the resolved run is the new head
+        desc_nxt.run_length = (ones_r == '0) ? '0 : ones_r - 1'b1;
+        head_valid_nxt      = ones_r != '0;
+        ones_nxt            = OUTSTANDING_W'(i_info.shift);
+      end
+    end else if (has_zero) begin
+      desc_nxt.lead_valid  = head_valid_r && !head_dropped_r;
+      desc_nxt.tail_length = before_zero;
+      desc_push            = desc_nxt.lead_valid || (ones_r != '0) || (before_zero != '0);
+      head_valid_nxt       = 1'b1;
+      head_dropped_nxt     = first_r && !drop_tail;
+      ones_nxt             = OUTSTANDING_W'(last_zero);
+    end else begin
+      ones_nxt = ones_r + OUTSTANDING_W'(i_info.shift);
+    end
+    if (drop_tail) begin
+      desc_nxt.tail        = desc_nxt.tail << 1;
+      desc_nxt.tail_length = desc_nxt.tail_length - 1'b1;
+      desc_push            = i_info.stop || (desc_nxt.tail_length != '0);
+    end
+  end
+
+  // bits of the macroblock, less the first bit of the slice, which is never written
+  always_comb begin
+    events_nxt = events_r || (i_info.shift != '0);
+    first_put_nxt = first_put_r || i_info.stop
+        || (events_nxt && !(head_valid_nxt && head_dropped_nxt && i_low_top));
+    mb_sum = mb_bits_r + MB_SUM_W'(i_info.shift) + MB_SUM_W'(i_info.stop)
+        - MB_SUM_W'(first_put_nxt && !first_put_r);
+    mb_bits_nxt = mb_sum[MB_SUM_W-1] ? {1'b1, {MB_BITS_W{1'b0}}} : mb_sum;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      first_r        <= 1'b0;
+      head_valid_r   <= 1'b0;
+      head_dropped_r <= 1'b0;
+      ones_r         <= '0;
+      events_r       <= 1'b0;
+      first_put_r    <= 1'b0;
+      mb_bits_r      <= '0;
+      mb_addr_r      <= '0;
+      slice_bins_r   <= '0;
+      desc_valid_r   <= 1'b0;
+      bits_valid_r   <= 1'b0;
+    end else begin
+      desc_valid_r <= 1'b0;
+      bits_valid_r <= 1'b0;
+      if (i_chunk_valid) begin
+        unique case (i_info.kind)
+          SEG_START: begin
+            first_r        <= 1'b1;
+            head_valid_r   <= 1'b0;
+            head_dropped_r <= 1'b0;
+            ones_r         <= '0;
+            events_r       <= 1'b0;
+            first_put_r    <= 1'b0;
+            mb_bits_r      <= '0;
+            mb_addr_r      <= i_info.slice.first_mb;
+            slice_bins_r   <= '0;
+            desc_valid_r   <= 1'b1;
+          end
+          SEG_END: begin
+            desc_valid_r <= 1'b1;
+          end
+          default: begin
+            head_valid_r <= head_valid_nxt;
+            head_dropped_r <= head_dropped_nxt;
+            ones_r <= ones_nxt;
+            events_r <= events_nxt;
+            first_put_r <= first_put_nxt;
+            first_r <= first_r && (i_info.shift == '0);
+            desc_valid_r <= desc_push;
+            slice_bins_r   <= (slice_bins_r > ~32'(i_info.bin_total)) ? '1
+                                                                 : slice_bins_r + 32'(i_info.bin_total);
+            if (i_info.mb_end) begin
+              mb_bits_r    <= '0;
+              mb_addr_r    <= mb_addr_r + 1'b1;
+              bits_valid_r <= 1'b1;
+            end else begin
+              mb_bits_r <= mb_bits_nxt;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_chunk_valid && (i_info.kind == SEG_START)) begin
+      slice_r <= i_info.slice;
+    end
+  end
+
+  // the slice end carries the bin count of the slice in place of a run
+  always_ff @(posedge i_clk) begin
+    if (i_chunk_valid) begin
+      unique case (i_info.kind)
+        SEG_START: begin
+          desc_r       <= '0;
+          desc_r.kind  <= DESC_START;
+          desc_r.slice <= i_info.slice;
+        end
+        SEG_END: begin
+          desc_r            <= '0;
+          desc_r.kind       <= DESC_END;
+          desc_r.slice      <= slice_r;
+          desc_r.run_length <= OUTSTANDING_W'(slice_bins_r);
+        end
+        default: begin
+          desc_r <= desc_nxt;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (coded && i_info.mb_end) begin
+      bits_r.job     <= slice_r.job;
+      bits_r.mb_addr <= mb_addr_r;
+      bits_r.bits    <= mb_bits_nxt[MB_SUM_W-1] ? {MB_BITS_W{1'b1}} : mb_bits_nxt[MB_BITS_W-1:0];
+    end
+  end
+
+  assign o_desc_valid = desc_valid_r;
+  assign o_desc       = desc_r;
+  assign o_bits_valid = bits_valid_r;
+  assign o_bits       = bits_r;
+
+`ifndef SYNTHESIS
+  a_outstanding_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ones_r < OUTSTANDING_LIMIT)
+  else $error("outstanding run of %0d bits at its limit", ones_r);
+
+  a_carry_has_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    coded && carry |-> head_valid_r && !head_dropped_r)
+  else $error("carry with no zero bit to take it");
+
+  a_first_bit_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    coded && first_r && (i_info.shift != '0) |-> !i_chunk[i_info.shift-1'b1] && !carry)
+  else $error("first bit of the slice is not zero");
+
+  a_tail_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    coded |-> 32'(i_info.shift) + 32'(i_info.stop) <= TAIL_W)
+  else $error("segment of %0d bits beyond the tail", i_info.shift);
+
+  // shadow count of renormalization events since the slice start
+  logic [OUTSTANDING_W:0] shadow_events_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      shadow_events_r <= '0;
+    end else if (i_chunk_valid) begin
+      shadow_events_r <= (i_info.kind == SEG_START) ? '0
+          : shadow_events_r + (OUTSTANDING_W + 1)'(i_info.shift) + (OUTSTANDING_W + 1)'(i_info.stop);
+    end
+  end
+
+  a_outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (OUTSTANDING_W + 1)'(ones_r) <= shadow_events_r)
+  else $error("outstanding run of %0d bits above the events of the slice", ones_r);
+`endif
+
+`ifdef FORMAL
+  logic                   fv_past_r = 1'b0;
+  logic [OUTSTANDING_W:0] fv_events_r;
+
+  always_ff @(posedge i_clk) begin
+    fv_past_r <= 1'b1;
+    if (!i_rst_n || i_flush) begin
+      fv_events_r <= '0;
+    end else if (i_chunk_valid) begin
+      fv_events_r <= (i_info.kind == SEG_START) ? '0
+          : fv_events_r + (OUTSTANDING_W + 1)'(i_info.shift) + (OUTSTANDING_W + 1)'(i_info.stop);
+    end
+  end
+
+  always_comb begin
+    if (!fv_past_r) begin
+      assume (!i_rst_n);
+    end
+    // slices end before 2**OUTSTANDING_W - 8 renormalization events
+    assume (fv_events_r < (OUTSTANDING_W + 1)'(OUTSTANDING_LIMIT));
+    assume (32'(i_info.shift) <= SHIFT_MAX);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fv_past_r && i_rst_n) begin
+      assert (ones_r < OUTSTANDING_LIMIT);
+      assert ((OUTSTANDING_W + 1)'(ones_r) <= fv_events_r);
+    end
+  end
+`endif
+
+endmodule

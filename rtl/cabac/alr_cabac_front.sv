@@ -1,0 +1,145 @@
+module alr_cabac_front
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    input  logic                            i_reg_valid,
+    output logic                            o_reg_pop,
+    input  logic       [REG_LANE_CNT_W-1:0] i_reg_count,
+    input  reg_entry_t [     REG_LANES-1:0] i_reg_entries,
+
+    output logic                          o_bin_valid,
+    input  logic                          i_bin_ready,
+    output logic     [REG_LANE_CNT_W-1:0] o_bin_count,
+    output hpc_bin_t [         GROUP-1:0] o_bins,
+
+    output logic        o_token_valid,
+    input  logic        i_token_ready,
+    output seg_kind_e   o_token_kind,
+    output slice_info_t o_token_slice,
+
+    output logic o_busy
+);
+
+  localparam int unsigned INDEX_W = $clog2(REG_LANES);
+
+  logic       [       INDEX_W-1:0] index_r;
+  logic       [       INDEX_W-1:0] index_nxt;
+  logic                            bin_valid_r;
+  logic       [REG_LANE_CNT_W-1:0] bin_count_r;
+  hpc_bin_t   [         GROUP-1:0] bins_r;
+
+  reg_entry_t [     REG_LANES-1:0] lanes;
+  logic       [     REG_LANES-1:0] lane_bin;
+  logic       [REG_LANE_CNT_W-1:0] remaining;
+  logic       [REG_LANE_CNT_W-1:0] run;
+  logic                            head_token;
+  logic                            load;
+  logic                            take_token;
+  hpc_bin_t   [         GROUP-1:0] bins_nxt;
+
+  // entries from the current index on
+  always_comb begin
+    remaining = i_reg_count - REG_LANE_CNT_W'(index_r);
+    for (int lane = 0; lane < REG_LANES; lane++) begin
+      lanes[lane] = i_reg_entries[(32'(index_r)+lane)%REG_LANES];
+      lane_bin[lane] = (lane < 32'(remaining)) && (lanes[lane].kind inside {REG_BIN, REG_TERMINATE});
+    end
+  end
+
+  // bins up to the next token
+  always_comb begin
+    run = '0;
+    for (int lane = REG_LANES - 1; lane >= 0; lane--) begin
+      if (!lane_bin[lane]) begin
+        run = REG_LANE_CNT_W'(lane);
+      end
+    end
+    if (&lane_bin) begin
+      run = REG_LANE_CNT_W'(REG_LANES);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP; lane++) begin
+      bins_nxt[lane].coding.kind = (lanes[lane].kind == REG_TERMINATE) ? KIND_TERMINATE
+                                                                       : KIND_REGULAR;
+      bins_nxt[lane].coding.ctx = (lanes[lane].kind == REG_TERMINATE) ? '0 : lanes[lane].ctx;
+      bins_nxt[lane].bin = lanes[lane].bin;
+      bins_nxt[lane].tag.bypass_count = lanes[lane].bypass_count;
+      bins_nxt[lane].tag.mb_end = lanes[lane].mb_end;
+    end
+  end
+
+  // a token leaves only once the bins before it have gone into the range coder
+  assign head_token = i_reg_valid && !lane_bin[0];
+  assign load       = i_reg_valid && lane_bin[0] && (!bin_valid_r || i_bin_ready);
+  assign take_token = head_token && !bin_valid_r && i_token_ready;
+
+  always_comb begin
+    index_nxt = index_r;
+    o_reg_pop = 1'b0;
+    if (load) begin
+      o_reg_pop = (run == remaining);
+      index_nxt = o_reg_pop ? '0 : index_r + INDEX_W'(run);
+    end else if (take_token) begin
+      o_reg_pop = (remaining == REG_LANE_CNT_W'(1));
+      index_nxt = o_reg_pop ? '0 : index_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      index_r     <= '0;
+      bin_valid_r <= 1'b0;
+    end else begin
+      index_r <= index_nxt;
+      if (load) begin
+        bin_valid_r <= 1'b1;
+      end else if (i_bin_ready) begin
+        bin_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      bin_count_r <= run;
+      bins_r      <= bins_nxt;
+    end
+  end
+
+  assign o_bin_valid   = bin_valid_r;
+  assign o_bin_count   = bin_count_r;
+  assign o_bins        = bins_r;
+  assign o_token_valid = head_token && !bin_valid_r;
+  assign o_token_kind  = (lanes[0].kind == REG_SLICE_START) ? SEG_START : SEG_END;
+  assign o_token_slice = lanes[0].slice;
+  assign o_busy        = load || take_token || (bin_valid_r && i_bin_ready);
+
+`ifndef SYNTHESIS
+  a_reg_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reg_valid |-> (i_reg_count != '0) && (32'(i_reg_count) <= REG_LANES))
+  else $error("regular group count %0d out of range", i_reg_count);
+
+  a_index_in_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_reg_valid |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
+  else $error("group index %0d beyond its count", index_r);
+
+  a_bins_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_bin_valid && !i_bin_ready |=> o_bin_valid && $stable(
+      o_bin_count
+  ) && $stable(
+      o_bins
+  ))
+  else $error("bins changed while stalled");
+`endif
+
+endmodule

@@ -1,0 +1,256 @@
+module alr_cabac_low
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    input logic     i_seg_valid,
+    input segment_t i_seg,
+
+    output logic                    o_chunk_valid,
+    output logic      [CHUNK_W-1:0] o_chunk,
+    output logic                    o_low_top,
+    output seg_info_t               o_info,
+
+    output logic [2:0] o_in_flight
+);
+
+  localparam int unsigned HIGH_W = WIDE_W - SPLIT;
+  localparam int unsigned TERMS = SEG_SLOTS + SEG_RUNS;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  // terms stage
+  logic                    terms_valid_r;
+  terms_t                  terms_r;
+  terms_t                  terms_nxt;
+
+  // reduction stage
+  logic                    reduce_valid_r;
+  wide_t                   sum_r;
+  wide_t                   carry_r;
+  seg_info_t               reduce_info_r;
+  wide_t     [  TERMS-1:0] term;
+  wide_t                   sum_nxt;
+  wide_t                   carry_nxt;
+
+  // lower half of the total
+  logic                    half_valid_r;
+  logic      [    SPLIT:0] total_low_r;
+  logic      [ HIGH_W-1:0] sum_high_r;
+  logic      [ HIGH_W-1:0] carry_high_r;
+  seg_info_t               half_info_r;
+
+  // low update
+  logic      [  LOW_W-1:0] low_r;
+  logic      [  LOW_W-1:0] low_shifted;
+  logic      [    LOW_W:0] low_sum;
+  logic                    update_valid_r;
+  logic      [  LOW_W-1:0] low_old_r;
+  logic      [CHUNK_W-1:0] total_upper_r;
+  logic                    carry_low_r;
+  logic                    low_top_r;
+  seg_info_t               update_info_r;
+  logic      [ HIGH_W-1:0] total_high;
+
+  // chunk
+  logic                    chunk_valid_r;
+  logic      [CHUNK_W-1:0] chunk_r;
+  logic                    chunk_low_top_r;
+  seg_info_t               chunk_info_r;
+  logic      [CHUNK_W-1:0] low_upper;
+
+  // three to two
+  function automatic logic [1:0][WIDE_W-1:0] compress(wide_t first, wide_t second, wide_t third);
+    logic [1:0][WIDE_W-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = WIDE_W'({(first & second) | (first & third) | (second & third), 1'b0});
+    return result;
+  endfunction
+
+  // addends, products and positions
+  always_comb begin
+    logic [SEG_SLOTS-1:0][SLOT_SHIFT_W-1:0] slot_shift;
+    logic [ SEG_RUNS-1:0][     SHIFT_W-1:0] position;
+    logic [ IRANGE_W-1:0]                   run_range;
+
+    terms_nxt           = '0;
+    terms_nxt.kind      = i_seg.kind;
+    terms_nxt.mb_end    = i_seg.mb_end;
+    terms_nxt.stop      = i_seg.stop;
+    terms_nxt.bin_total = i_seg.bin_total;
+    terms_nxt.slice     = i_seg.slice;
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      slot_shift[lane] = '0;
+      if (i_seg.slot_valid[lane]) begin
+        slot_shift[lane] = SLOT_SHIFT_W'(i_seg.shift[lane])
+            + (i_seg.flush[lane] ? SLOT_SHIFT_W'(FLUSH_SHIFT) : '0);
+        if (i_seg.lps[lane]) begin
+          terms_nxt.addend[lane] = i_seg.range[lane] - (i_seg.range_next[lane] >> i_seg.shift[lane]);
+        end
+      end
+    end
+    position[SEG_RUNS-1] = '0;
+    for (int lane = SEG_SLOTS - 1; lane >= 0; lane--) begin
+      position[lane] = position[lane+1] + SHIFT_W'(slot_shift[lane])
+          + SHIFT_W'(i_seg.run_length[lane+1]);
+    end
+    terms_nxt.position = position;
+    terms_nxt.shift    = position[0] + SHIFT_W'(i_seg.run_length[0]);
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      run_range = (run == 0) ? i_seg.lead_range : i_seg.range_next[(run+SEG_SLOTS-1)%SEG_SLOTS];
+      terms_nxt.run_value[run] = PRODUCT_W'(run_range) * PRODUCT_W'(i_seg.run_bins[run]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      terms_valid_r <= 1'b0;
+    end else begin
+      terms_valid_r <= i_seg_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_valid) begin
+      terms_r <= terms_nxt;
+    end
+  end
+
+  // shifted terms, carry-save reduction of nine to two
+  always_comb begin
+    logic [1:0][WIDE_W-1:0] level_a;
+    logic [1:0][WIDE_W-1:0] level_b;
+    logic [1:0][WIDE_W-1:0] level_c;
+    logic [1:0][WIDE_W-1:0] level_d;
+    logic [1:0][WIDE_W-1:0] level_e;
+    logic [1:0][WIDE_W-1:0] level_f;
+    logic [1:0][WIDE_W-1:0] level_g;
+
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      term[lane] = wide_t'(terms_r.addend[lane]) << terms_r.position[lane];
+    end
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      term[SEG_SLOTS+run] = wide_t'(terms_r.run_value[run]) << terms_r.position[run];
+    end
+    level_a   = compress(term[0], term[1], term[2]);
+    level_b   = compress(term[3], term[4], term[5]);
+    level_c   = compress(term[6], term[7], term[8]);
+    level_d   = compress(level_a[0], level_a[1], level_b[0]);
+    level_e   = compress(level_b[1], level_c[0], level_c[1]);
+    level_f   = compress(level_d[0], level_d[1], level_e[0]);
+    level_g   = compress(level_f[0], level_f[1], level_e[1]);
+    sum_nxt   = level_g[0];
+    carry_nxt = level_g[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      reduce_valid_r <= 1'b0;
+    end else begin
+      reduce_valid_r <= terms_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (terms_valid_r) begin
+      sum_r <= sum_nxt;
+      carry_r <= carry_nxt;
+      reduce_info_r <= '{
+          kind: terms_r.kind,
+          shift: terms_r.shift,
+          mb_end: terms_r.mb_end,
+          stop: terms_r.stop,
+          bin_total: terms_r.bin_total,
+          slice: terms_r.slice
+      };
+    end
+  end
+
+  // lower half of the carry-propagate add
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      half_valid_r <= 1'b0;
+    end else begin
+      half_valid_r <= reduce_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reduce_valid_r) begin
+      total_low_r  <= (SPLIT + 1)'(sum_r[SPLIT-1:0]) + (SPLIT + 1)'(carry_r[SPLIT-1:0]);
+      sum_high_r   <= sum_r[WIDE_W-1:SPLIT];
+      carry_high_r <= carry_r[WIDE_W-1:SPLIT];
+      half_info_r  <= reduce_info_r;
+    end
+  end
+
+  // low update, the only loop of this stage, next to the upper half of the add
+  assign low_shifted = (half_info_r.shift >= SHIFT_W'(LOW_W)) ? '0 : low_r << half_info_r.shift;
+  assign low_sum     = {1'b0, low_shifted} + {1'b0, total_low_r[LOW_W-1:0]};
+  assign total_high  = sum_high_r + carry_high_r + HIGH_W'(total_low_r[SPLIT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      low_r          <= '0;
+      update_valid_r <= 1'b0;
+    end else begin
+      update_valid_r <= half_valid_r;
+      if (half_valid_r) begin
+        low_r <= (half_info_r.kind == SEG_START) ? '0 : low_sum[LOW_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (half_valid_r) begin
+      low_old_r     <= low_r;
+      total_upper_r <= {total_high, total_low_r[SPLIT-1:LOW_W]};
+      carry_low_r   <= low_sum[LOW_W];
+      low_top_r     <= low_sum[LOW_W-1];
+      update_info_r <= half_info_r;
+    end
+  end
+
+  // bits leaving low, with the carry into the bits before them on top
+  assign low_upper = CHUNK_W'((wide_t'(low_old_r) << update_info_r.shift) >> LOW_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      chunk_valid_r <= 1'b0;
+    end else begin
+      chunk_valid_r <= update_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_valid_r) begin
+      chunk_r         <= low_upper + total_upper_r + CHUNK_W'(carry_low_r);
+      chunk_low_top_r <= low_top_r;
+      chunk_info_r    <= update_info_r;
+    end
+  end
+
+  assign o_chunk_valid = chunk_valid_r;
+  assign o_chunk = chunk_r;
+  assign o_low_top = chunk_low_top_r;
+  assign o_info = chunk_info_r;
+  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(half_valid_r)
+      + 3'(update_valid_r) + 3'(chunk_valid_r);
+
+`ifndef SYNTHESIS
+  a_shift_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    terms_valid_r |-> 32'(terms_r.shift) <= SHIFT_MAX)
+  else $error("segment shifts low by %0d", terms_r.shift);
+
+  a_chunk_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    chunk_valid_r |-> (chunk_r >> chunk_info_r.shift) <= CHUNK_W'(1))
+  else $error("chunk %0h wider than its %0d shifts and a carry", chunk_r, chunk_info_r.shift);
+`endif
+
+endmodule

@@ -1,0 +1,234 @@
+module alr_cabac_merge
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    input  logic   i_coded_valid,
+    output logic   o_coded_pop,
+    input  coded_t i_coded,
+
+    input  logic                      i_byp_valid,
+    output logic                      o_byp_pop,
+    input  logic [BYP_LANE_CNT_W-1:0] i_byp_count,
+    input  logic [     BYP_LANES-1:0] i_byp_bins,
+
+    input logic i_credit_ok,
+
+    output logic     o_seg_valid,
+    output segment_t o_seg,
+    output logic     o_idle,
+    output logic     o_busy
+);
+
+  localparam int unsigned LANE_W = $clog2(SEG_SLOTS + 1);
+
+  logic     [      LANE_W-1:0]                   lane_r;
+  logic     [      LANE_W-1:0]                   lane_nxt;
+  logic     [ BYP_COUNT_W-1:0]                   pend_r;
+  logic     [ BYP_COUNT_W-1:0]                   pend_nxt;
+  logic                                          pend_mb_end_r;
+  logic                                          pend_mb_end_nxt;
+  logic     [    IRANGE_W-1:0]                   range_r;
+  logic     [    IRANGE_W-1:0]                   range_nxt;
+  logic     [  BYP_BUFFER-1:0]                   buffer_r;
+  logic     [  BYP_BUFFER-1:0]                   buffer_nxt;
+  logic     [BYP_BUFFER_W-1:0]                   buffer_count_r;
+  logic     [BYP_BUFFER_W-1:0]                   buffer_count_nxt;
+  logic                                          seg_valid_r;
+  segment_t                                      seg_r;
+
+  logic     [SEG_BYPASS_W-1:0]                   budget;
+  logic     [SEG_BYPASS_W-1:0]                   lead_take;
+  logic                                          lead_done;
+  logic     [   SEG_SLOTS-1:0]                   included;
+  logic     [   SEG_SLOTS-1:0][SEG_BYPASS_W-1:0] take;
+  logic     [   SEG_SLOTS-1:0][SEG_BYPASS_W-1:0] start;
+  logic     [SEG_BYPASS_W-1:0]                   used;
+  logic                                          group_done;
+  logic                                          seg_mb_end;
+  logic                                          progress;
+  logic                                          issue;
+  logic                                          token;
+  segment_t                                      seg_nxt;
+  logic     [  SEG_BYPASS-1:0]                   group_bins;
+  logic     [BYP_BUFFER_W-1:0]                   count_after;
+
+  // the next eight bins from a position of the buffer, oldest at the top
+  function automatic logic [SEG_BYPASS-1:0] window_top(logic [BYP_BUFFER-1:0] buffer,
+                                                       logic [SEG_BYPASS_W-1:0] position);
+    return SEG_BYPASS'((buffer << position) >> (BYP_BUFFER - SEG_BYPASS));
+  endfunction
+
+  assign token = i_coded.kind != SEG_BINS;
+  assign budget = (buffer_count_r > BYP_BUFFER_W'(SEG_BYPASS)) ? SEG_BYPASS_W'(SEG_BYPASS)
+                                                               : SEG_BYPASS_W'(buffer_count_r);
+
+  // bypass run left over from the last segment
+  always_comb begin
+    lead_done = pend_r <= BYP_COUNT_W'(budget);
+    lead_take = lead_done ? SEG_BYPASS_W'(pend_r) : budget;
+  end
+
+  // regular bins in order, each with as much of its bypass run as the budget allows
+  always_comb begin
+    logic                    go;
+    logic [SEG_BYPASS_W-1:0] left;
+    logic [SEG_BYPASS_W-1:0] position;
+    logic [ BYP_COUNT_W-1:0] count;
+
+    go              = !token && lead_done && !((pend_r != '0) && pend_mb_end_r);
+    seg_mb_end      = lead_done && (pend_r != '0) && pend_mb_end_r;
+    left            = budget - lead_take;
+    position        = lead_take;
+    pend_nxt        = lead_done ? '0 : pend_r - BYP_COUNT_W'(lead_take);
+    pend_mb_end_nxt = pend_mb_end_r;
+    lane_nxt        = lane_r;
+    range_nxt       = range_r;
+    group_done      = 1'b0;
+    included        = '0;
+    take            = '0;
+    start           = '0;
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      count       = i_coded.results[lane].tag.bypass_count;
+      start[lane] = position;
+      if (go && (lane >= 32'(lane_r)) && (lane < 32'(i_coded.count))) begin
+        included[lane] = 1'b1;
+        range_nxt      = i_coded.results[lane].range_next;
+        lane_nxt       = LANE_W'(lane + 1);
+        if (count <= BYP_COUNT_W'(left)) begin
+          take[lane] = SEG_BYPASS_W'(count);
+          if (i_coded.results[lane].tag.mb_end) begin
+            go         = 1'b0;
+            seg_mb_end = 1'b1;
+          end
+        end else begin
+          take[lane]      = left;
+          pend_nxt        = count - BYP_COUNT_W'(left);
+          pend_mb_end_nxt = i_coded.results[lane].tag.mb_end;
+          go              = 1'b0;
+        end
+        left     = left - take[lane];
+        position = position + take[lane];
+      end
+    end
+    used = position;
+    if ((pend_nxt == '0) && (32'(lane_nxt) >= 32'(i_coded.count))) begin
+      group_done = 1'b1;
+      lane_nxt   = '0;
+    end
+  end
+
+  assign progress    = token || (lead_take != '0) || (included != '0);
+  assign issue       = i_coded_valid && i_credit_ok && progress;
+  assign o_coded_pop = issue && (token || group_done);
+
+  // segment
+  always_comb begin
+    seg_nxt            = '0;
+    seg_nxt.kind       = i_coded.kind;
+    seg_nxt.slice      = i_coded.slice;
+    seg_nxt.lead_range = range_r;
+    if (!token) begin
+      seg_nxt.slot_valid = included;
+      seg_nxt.mb_end     = seg_mb_end;
+      seg_nxt.bin_total  = SEG_BINS_W'(used) + SEG_BINS_W'($countones(included));
+      for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+        seg_nxt.lps[lane] = i_coded.results[lane].lps;
+        seg_nxt.flush[lane]      = included[lane] && (i_coded.results[lane].kind == KIND_TERMINATE)
+                                && i_coded.results[lane].bin;
+        seg_nxt.range[lane] = i_coded.results[lane].range;
+        seg_nxt.range_next[lane] = i_coded.results[lane].range_next;
+        seg_nxt.shift[lane] = i_coded.results[lane].shift;
+      end
+      seg_nxt.stop          = |seg_nxt.flush;
+      seg_nxt.run_length[0] = lead_take;
+      seg_nxt.run_bins[0]   = window_top(buffer_r, '0) >> (SEG_BYPASS_W'(SEG_BYPASS) - lead_take);
+      for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+        seg_nxt.run_length[lane+1] = take[lane];
+        seg_nxt.run_bins[lane+1] = window_top(buffer_r, start[lane]) >>
+            (SEG_BYPASS_W'(SEG_BYPASS) - take[lane]);
+      end
+    end
+  end
+
+  // bypass buffer, oldest bin at the top
+  always_comb begin
+    for (int lane = 0; lane < SEG_BYPASS; lane++) begin
+      group_bins[SEG_BYPASS-1-lane] = (lane < 32'(i_byp_count)) && i_byp_bins[lane];
+    end
+    o_byp_pop        = i_byp_valid && (buffer_count_r <= BYP_BUFFER_W'(SEG_BYPASS));
+    count_after      = buffer_count_r - (issue ? BYP_BUFFER_W'(used) : '0);
+    buffer_nxt       = issue ? buffer_r << used : buffer_r;
+    buffer_count_nxt = count_after;
+    if (o_byp_pop) begin
+      buffer_nxt = buffer_nxt | ({group_bins, {(BYP_BUFFER - SEG_BYPASS) {1'b0}}} >> count_after);
+      buffer_count_nxt = count_after + BYP_BUFFER_W'(i_byp_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lane_r         <= '0;
+      pend_r         <= '0;
+      pend_mb_end_r  <= 1'b0;
+      range_r        <= IRANGE_INIT;
+      buffer_r       <= '0;
+      buffer_count_r <= '0;
+      seg_valid_r    <= 1'b0;
+    end else begin
+      buffer_r       <= buffer_nxt;
+      buffer_count_r <= buffer_count_nxt;
+      seg_valid_r    <= issue;
+      if (issue && !token) begin
+        lane_r        <= lane_nxt;
+        pend_r        <= pend_nxt;
+        pend_mb_end_r <= pend_mb_end_nxt;
+        range_r       <= range_nxt;
+      end else if (issue && (i_coded.kind == SEG_START)) begin
+        range_r <= IRANGE_INIT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      seg_r <= seg_nxt;
+    end
+  end
+
+  assign o_seg_valid = seg_valid_r;
+  assign o_seg       = seg_r;
+  assign o_idle      = !seg_valid_r && (buffer_count_r == '0) && (pend_r == '0) && (lane_r == '0);
+  assign o_busy      = seg_valid_r || issue || o_byp_pop;
+
+`ifndef SYNTHESIS
+  a_byp_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_byp_valid |-> (i_byp_count != '0) && (32'(i_byp_count) <= BYP_LANES))
+  else $error("bypass group count %0d out of range", i_byp_count);
+
+  a_buffer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(buffer_count_r) <= BYP_BUFFER)
+  else $error("bypass buffer holds %0d bins", buffer_count_r);
+
+  a_token_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_coded_valid && token |-> (lane_r == '0) && (pend_r == '0))
+  else $error("slice token inside a group of bins");
+
+  a_buffer_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (buffer_r & ({BYP_BUFFER{1'b1}} >> buffer_count_r)) == '0)
+  else $error("bypass buffer holds bins beyond its count");
+
+  a_bypass_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    issue |-> BYP_BUFFER_W'(used) <= buffer_count_r)
+  else $error("segment takes more bypass bins than held");
+`endif
+
+endmodule
