@@ -7,6 +7,7 @@ rtl/fd/alr_fd_pkg.sv
 rtl/rec/alr_rec_pkg.sv
 rtl/chroma/alr_chroma_pkg.sv
 rtl/se/alr_se_pkg.sv
+rtl/cabac/alr_cabac_hpc_pkg.sv
 rtl/cabac/alr_cabac_pkg.sv
 rtl/nal/alr_nal_pkg.sv
 rtl/regs/alr_regs_queue.sv
@@ -62,11 +63,14 @@ rtl/se/alr_se_reg_queue.sv
 rtl/se/alr_se_byp_queue.sv
 rtl/se/alr_se.sv
 rtl/cabac/alr_cabac_init_rom.sv
-rtl/cabac/alr_cabac_lps_rom.sv
-rtl/cabac/alr_cabac_lps.sv
-rtl/cabac/alr_cabac_seq.sv
-rtl/cabac/alr_cabac_ctx.sv
-rtl/cabac/alr_cabac_arith.sv
+rtl/cabac/alr_cabac_hpc_ctx.sv
+rtl/cabac/alr_cabac_hpc_window.sv
+rtl/cabac/alr_cabac_hpc_range.sv
+rtl/cabac/alr_cabac_hpc.sv
+rtl/cabac/alr_cabac_front.sv
+rtl/cabac/alr_cabac_merge.sv
+rtl/cabac/alr_cabac_low.sv
+rtl/cabac/alr_cabac_emit.sv
 rtl/cabac/alr_cabac_pack.sv
 rtl/cabac/alr_cabac.sv
 rtl/nal/alr_nal_hdr.sv
