@@ -504,6 +504,72 @@ module tb_cabac;
     end
   endtask
 
+  // Bypass order at the merge: every run continues the bypass stream, a regular bin follows
+  // only once the bypass bins of the bin before it are out, and the lanes of a group leave
+  // once each, in order. The segment is checked against the group held when it was issued.
+  bit                    merge_stream  [$];
+  alr_cabac_pkg::coded_t merge_group;
+  int                    merge_owed = 0;
+  int                    merge_lane = 0;
+  int                    order_errors = 0;
+  longint                merge_bins_checked = 0;
+
+  function automatic void order_fail(string message);
+    order_errors++;
+    fail({"bypass order: ", message});
+  endfunction
+
+  task automatic check_merge_order();
+    alr_cabac_pkg::segment_t seg;
+    forever begin
+      @(posedge gated_clk);
+      if (!rst_n || flush) begin
+        merge_stream.delete();
+        merge_owed = 0;
+        merge_lane = 0;
+      end else begin
+        if (u_dut.u_merge.o_seg_valid && (u_dut.u_merge.o_seg.kind == alr_cabac_pkg::SEG_BINS)) begin
+          seg = u_dut.u_merge.o_seg;
+          for (int run = 0; run <= REG_LANES; run++) begin
+            int length = int'(seg.run_length[run]);
+            if (run > 0) begin
+              int lane = run - 1;
+              if (seg.slot_valid[lane]) begin
+                if (merge_owed != 0) order_fail($sformatf("lane %0d with %0d bins owed", lane, merge_owed));
+                if (lane != merge_lane) order_fail($sformatf("lane %0d, expected %0d", lane, merge_lane));
+                merge_owed = int'(merge_group.results[lane].tag.bypass_count);
+                merge_lane++;
+              end else if (length != 0) begin
+                order_fail($sformatf("run after the empty lane %0d", lane));
+              end
+            end
+            if (length > merge_owed) order_fail($sformatf("run of %0d, %0d owed", length, merge_owed));
+            merge_owed -= length;
+            for (int index = 0; index < length; index++) begin
+              if (merge_stream.size() == 0) begin
+                order_fail("run beyond the bypass bins received");
+              end else if (seg.run_bins[run][length-1-index] != merge_stream.pop_front()) begin
+                order_fail($sformatf("run %0d bin %0d out of order", run, index));
+              end
+              merge_bins_checked++;
+            end
+          end
+          if (merge_owed == 0 && merge_lane == int'(merge_group.count)) merge_lane = 0;
+        end
+        if (u_dut.u_merge.o_byp_pop) begin
+          for (int lane = 0; lane < int'(u_dut.u_merge.i_byp_count); lane++) begin
+            merge_stream.push_back(u_dut.u_merge.i_byp_bins[lane]);
+          end
+        end
+        merge_group = u_dut.u_merge.i_coded;
+      end
+    end
+  endtask
+
+  a_bypass_order :
+  assert property (@(posedge clk) order_errors == 0)
+  else $error("bypass bins left the merge out of order");
+
   task automatic count_coding();
     forever begin
       @(posedge clk);
@@ -530,6 +596,7 @@ module tb_cabac;
       drive_output();
       monitor();
       count_coding();
+      check_merge_order();
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
         $fatal(1, "watchdog: %0d of %0d slices after %0d cycles", slices_checked,
@@ -543,6 +610,7 @@ module tb_cabac;
     if (in_slice_out) fail("slice left open");
     $display("%0d regular entries and %0d bypass bins sent, %0d cycles, %0d busy, %0d issuing",
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
+    $display("%0d bypass bins checked in order at the merge", merge_bins_checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
