@@ -11,197 +11,411 @@ are given in Encoding rules and are not repeated here.
 Arithmetic coder
 ----------------
 
-The first build codes one bin per cycle, regular or bypass, behind the two input channels of
-the final design. The coder is the one of clause 9.3.4 of the H.264 standard. It is split into
-a sequencer, four pipeline stages and a bit packer.
+The coder of clause 9.3.4 of the H.264 standard is built as three stages, following the
+4320p60 H.264/AVC intra-frame encoder chip paper, Section III. Stages 1 and 2 form the four-bin
+range coder ``alr_cabac_hpc``, which sees regular and terminate bins only. Stage 3 merges the
+bypass bins back into bin order, updates low for a whole group of bins in one cycle, resolves
+carries through the outstanding bits and packs the bits into bytes for ``alr_nal``.
 
-====================== =======================================================================
-Module                 Contents
-====================== =======================================================================
-``alr_cabac``          Input FIFOs, descriptor and output FIFOs, credit check, idle and busy
-``alr_cabac_seq``      Merges the two channels back into bin order, one step per cycle
-``alr_cabac_ctx``      460 context states in flops, slice start initialisation, state update
-``alr_cabac_lps``      ``rangeTabLPS`` lookup and pre-normalisation of the four candidates
-``alr_cabac_arith``    Range stage, low stage, outstanding stage, bits per macroblock
-``alr_cabac_pack``     Bit packer, one or two bytes per cycle
-``alr_cabac_init_rom`` I-slice (m, n) table, generated
-``alr_cabac_lps_rom``  ``rangeTabLPS`` and ``transIdxLPS``, generated
-====================== =======================================================================
+========================= ====================================================================
+Module                    Contents
+========================= ====================================================================
+``alr_cabac``             Input FIFOs, the FIFOs between the stages, credit check, idle and
+                          busy
+``alr_cabac_front``       Hands runs of regular and terminate bins to stage 1 and passes slice
+                          tokens in order
+``alr_cabac_hpc``         Stages 1 and 2, idle and busy of the range coder
+``alr_cabac_hpc_window``  Stage 1: bin window, chained transitions, group choice, forwarding,
+                          pre-normalized candidates
+``alr_cabac_hpc_ctx``     Context memory in flops and its initialization
+``alr_cabac_hpc_range``   Stage 2: group register, the four paths, range register, results
+``alr_cabac_merge``       Bypass buffer, segments of regular bins with their bypass runs
+``alr_cabac_low``         Addends, positions, carry-save sum, low register, bits leaving low
+``alr_cabac_emit``        Outstanding bits, descriptors, bits per macroblock, bins per slice
+``alr_cabac_pack``        Bit packer, one or two bytes per cycle
+``alr_cabac_hpc_pkg``     Types, Tables 9-44 and 9-45 of the standard, pre-normalized tables
+``alr_cabac_pkg``         Types and sizes of stage 3
+``alr_cabac_init_rom``    I-slice (m, n) table, generated
+========================= ====================================================================
 
-The two table files are written by ``dv/scripts/gen_cabac_tables.py`` from the I-slice columns
-of tables 9-12 to 9-33 and from tables 9-44 and 9-45 of the standard. Contexts 11 to 59 and 276,
-which an I slice never reads, hold (0, 0).
+``alr_cabac_init_rom`` is written by ``dv/scripts/gen_cabac_tables.py`` from the I-slice
+columns of tables 9-12 to 9-33 of the standard. Contexts 11 to 59 and 276, which an I slice
+never reads, hold (0, 0). The file list of the range coder alone is ``rtl/cabac/hpc.f``.
 
 Input channels
 ~~~~~~~~~~~~~~
 
 Each channel has its own FIFO of whole transfers, so ``alr_se`` can burst while the coder
 works. The regular FIFO holds 8 groups of up to 4 entries and the bypass FIFO 8 groups of up
-to 8 bins. The sequencer takes one entry or one bypass bin per cycle. After a regular entry it
-takes exactly ``bypass_count`` bins from the bypass channel before the next entry, which
-restores the bin order of the slice. A terminating bin of 1 is followed by a flush step that
-the sequencer inserts itself.
+to 8 bins. ``alr_cabac_front`` takes the entries of the head group from its current index up
+to the next slice token, at most 4, and offers them to stage 1 from a register. A slice start
+or slice end token is passed on only once the bins before it have left stage 2, so it enters
+the FIFO towards stage 3 in bin order. A slice start also starts the context initialization.
 
-================== =========================================================================
-Step               Work
-================== =========================================================================
-``OP_INIT``        Slice start. Context initialisation, ``codIRange`` 510, ``codILow`` 0,
-                   ``firstBitFlag`` 1, ``bitsOutstanding`` 0
-``OP_BIN``         Regular bin with its context
-``OP_TERM``        Terminating bin
-``OP_FLUSH``       ``PutBit`` of ``codILow[9]``, then ``codILow[8]`` and the stop bit
-``OP_BYPASS``      Bypass bin
-``OP_END``         Slice end, pads the last byte and closes the slice
-================== =========================================================================
+Stage 1
+~~~~~~~
 
-The last step of a macroblock (its ``end_of_slice_flag``, the flush after it, or the last
-bypass bin that follows it) carries a marker that closes the macroblock's bit count.
+Bins wait in a window of 12 entries. Every entry holds its bin and the state of its context
+after all bins already taken, so entries of one context hold the same state. The four entries
+at the head form the group. A head bin sees the state of its own entry, or, when an earlier
+head bin has the same context, the state after the latest such bin. The chain of transitions
+is at most three long. Whether two head bins share a context is registered with the entries,
+so the chain starts from flops.
 
-Pipeline
-~~~~~~~~
+A group takes four bins when at least one of the four is an LPS, and three when all four are
+MPS. A terminate bin of value 1 counts as an LPS. With fewer than four bins in the window the
+group takes all of them. The updated states of the bins taken are written to the context
+memory and forwarded into the entries that stay and into input lanes arriving in the same
+cycle. The next window is built for three and for four bins taken, and the choice between the
+two is the last gate before the flops.
 
-================ ========================================================================
-Stage            Work
-================ ========================================================================
-Sequencer        Picks the next step, registers it
-Context          Reads the context, updates its state, looks up the four LPS ranges and
-                 pre-normalises them
-Range            Selects the candidate by ``codIRange[7:6]``, one 9-bit subtract, picks
-                 the MPS or the pre-normalised LPS result, gives the shift and the addend
-                 for ``codILow``
-Low              Adds to ``codILow`` and turns the shifts into up to 7 events
-Outstanding      Resolves the events against ``bitsOutstanding`` into a descriptor, counts
-                 the bits of the macroblock and the bins of the slice
-Packer           Writes the descriptor's bits into bytes
-================ ========================================================================
+For each bin of the group stage 1 looks up the four rLPS values of its state, one per quarter
+of the range, together with each value shifted left until bit 8 is set and the size of that
+shift. The shifted values and shifts come from a constant table computed from Table 9-44 when
+the design is elaborated.
 
-Each stage loads its registers only for a valid step. The loops of the coder, the context
-state, ``codIRange``, ``codILow`` and ``bitsOutstanding``, each close within one stage. A
-context used by two consecutive bins needs no forwarding, because the context stage reads and
-writes the state in the same cycle.
+Stage 2
+~~~~~~~
 
-At a slice start the contexts are written 8 at a time, one row of the table per cycle, with
-one register stage after the table and one after the multiply and clip. The sequencer holds
-the next step until the last row is written, so a slice start costs about 60 cycles.
+The range update has four paths. Each path chains three full units and one LPS-only unit.
+
+====== ========= ========= ========= =========
+Path   Bin 0     Bin 1     Bin 2     Bin 3
+====== ========= ========= ========= =========
+0      LPS-only  full      full      full
+1      full      LPS-only  full      full
+2      full      full      LPS-only  full
+3      full      full      full      LPS-only
+====== ========= ========= ========= =========
+
+Stage 1 selects, one-hot, the path whose LPS-only unit sits on the first LPS among bins 0 to
+2, and path 3 when those three are MPS. Path 3 then codes bin 3 when it is an LPS, and
+otherwise codes the first three bins. A full unit selects rLPS by the quarter of the incoming
+range, subtracts it, and renormalizes an MPS by at most one shift, which the borrow of that
+subtraction decides. It has no other carry chain. For an LPS it takes the pre-normalized value
+and its shift. An LPS-only unit is the quarter select alone. A normalized range always has bit
+8 set, so the range register and the units keep bits 7:0 only. The range is set to 510 at
+slice start.
+
+Context memory
+~~~~~~~~~~~~~~
+
+The 460 contexts (ctxIdx 0 to 459) are 7-bit flops, valMPS and pStateIdx, which stage 1 reads
+and writes directly. They are initialized at slice start from the I-slice (m, n) values and
+SliceQP, which is clipped to 51. Sixteen contexts (two table rows) are written per cycle, so a
+slice start keeps stage 1 busy for 30 cycles. The contexts are not reset. ``CONTEXTS`` sets
+the size of the memory, 460 in the design and 8 in the proofs.
+
+Terminate bins
+~~~~~~~~~~~~~~
+
+A terminate bin uses no context. Its rLPS is 2 in every quarter. A value of 0 codes like an MPS
+(range minus 2, then at most one shift). A value of 1 codes like an LPS whose pre-normalized
+range is 256 with a shift of 7. It ends the slice, and stage 3 adds the flush to it.
+
+Range coder interface
+~~~~~~~~~~~~~~~~~~~~~
+
+================== === ======================= ==============================================
+Port               Dir Width                   Meaning
+================== === ======================= ==============================================
+``i_clk``          in  1                       Clock, gated by ``o_busy``
+``i_rst_n``        in  1                       Synchronous reset, active low
+``i_flush``        in  1                       Drops every bin in the core and any
+                                               initialization, in one cycle
+``o_idle``         out 1                       No bin in the core and no initialization
+``o_busy``         out 1                       ``i_valid``, ``i_init_valid`` or not idle
+``i_init_valid``   in  1                       Slice start
+``o_init_ready``   out 1                       Equal to ``o_idle``
+``i_init_qp``      in  ``QP_W``                SliceQP
+``i_valid``        in  1                       Bins offered
+``o_ready``        out 1                       All offered bins are taken
+``i_count``        in  ``REG_LANE_CNT_W``      Bins offered, 1 to 4, in lanes 0 upward
+``i_bins``         in  4 x ``hpc_bin_t``       Kind, bin value, ctxIdx and tag of each lane
+``o_valid``        out 1                       Results present
+``i_ready``        in  1                       Results taken
+``o_count``        out ``REG_LANE_CNT_W``      Results present, 1 to 4, in lanes 0 upward
+``o_results``      out 4 x ``hpc_result_t``    One result per coded bin, in bin order
+================== === ======================= ==============================================
+
+================ ====================================================================
+Input field      Value
+================ ====================================================================
+``coding.kind``  Regular or terminate
+``coding.ctx``   ctxIdx, 0 to 459, ignored for a terminate bin
+``bin``          Bin value
+``tag``          ``bypass_count`` and ``mb_end``, carried to the result untouched
+================ ====================================================================
+
+The input transfers all ``i_count`` lanes when ``i_valid`` and ``o_ready`` are both high.
+Offered bins must stay unchanged until they are taken. ``o_ready`` depends on registers only.
+It is low during initialization and while the window holds more than 8 bins. A slice start is
+taken only when the core is idle. After a terminate bin of value 1, which must be the last
+lane of its transfer, the next bins follow a slice start. Results follow the usual valid and
+ready rule and stay unchanged while stalled. Every result group holds the bins of one stage 1
+group, so ``o_count`` is the number of bins taken in that cycle.
+
+============== ====================================================================
+Result field   Value
+============== ====================================================================
+``kind``       Regular or terminate, as offered
+``bin``        Bin value, as offered
+``tag``        ``bypass_count`` and ``mb_end``, as offered
+``lps``        1 when the bin is an LPS, or a terminate bin of value 1
+``range``      codIRange before the bin, 256 to 510
+``range_next`` codIRange after the bin and its renormalization, 256 to 510. For an
+               LPS this is the pre-normalized rLPS.
+``shift``      Renormalization shift of the bin, 0 or 1 for an MPS, 1 to 6 for an LPS
+               and 7 for a terminate bin of value 1
+============== ====================================================================
+
+Bypass merge
+~~~~~~~~~~~~
+
+Every regular or terminate bin carries ``bypass_count``, the number of bypass bins that follow
+it in the slice. ``alr_cabac_merge`` keeps up to 16 bypass bins in a buffer, oldest first, and
+refills it with a whole bypass group whenever it holds 8 or fewer. Each cycle it forms one
+segment from the group at the head of the stage 2 results: a leading run of bypass bins still
+owed to the last bin of the previous segment, then the next regular bins of the group in order,
+each followed by its own run. A segment holds at most 8 bypass bins and only those already in
+the buffer. A run that does not fit is cut, and its rest leads the next segment. A segment also
+ends after the bin that closes a macroblock and its run, so every macroblock ends at the end of
+a segment. A group leaves the FIFO when its last bin and that bin's run are taken. A slice
+token forms a segment of its own.
 
 Low update
 ~~~~~~~~~~
 
-Because ``codILow + codIRange`` never exceeds 1024 in the standard's own registers, a carry
-never leaves the 10-bit ``codILow``. ``RenormE`` then reduces to a simple rule. Let ``c`` be
-bit 9 of ``codILow`` after the addition and ``x`` the next lower bit at each shift. A shift with
-``c`` set puts a 1, a shift with ``c`` and ``x`` clear puts a 0, and a shift with ``c`` clear and
-``x`` set adds one outstanding bit. After each shift ``c`` becomes ``c AND x``. For ``s`` shifts
-the new ``c`` is the AND of bits 9 down to ``9 - s``, so all events of a step come from prefix
-ANDs, and the new ``codILow`` is that bit above ``(codILow << s)[8:0]``. A bypass bin is one
-such event on ``2 * codILow + bin * codIRange``. A terminating bin of 1 takes 7 shifts, and the
-flush step adds three puts.
+Low is kept as a 10-bit register, and the bits shifted out above it form the stream. Over a
+segment every regular bin adds its addend before its shift, and every bypass bin shifts once and
+then adds the range when its value is 1. With ``S`` the total shift of the segment, the new
+value is ``(low << S) + T``, where ``T`` is the sum of every addend moved up by the shifts that
+follow it. ``T`` does not depend on low and is formed ahead of the loop:
 
-The outstanding stage finds the first and the last put of the step. The first put writes its
-bit, unless ``firstBitFlag`` is still set, and then the complement once for every outstanding
-bit, including the events of the step before it. Later puts of the step write their own bit
-and the complement for the events between them. The descriptor is therefore a lead bit, a
-run of its complement of length ``bitsOutstanding`` plus the events before the first put, and
-a tail of at most 6 bits. Events after the last put become the new ``bitsOutstanding``.
+============ ==================================================================================
+Stage        Work
+============ ==================================================================================
+Terms        Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after the bin shifted
+             right by its shift), the value of every bypass run times its range, the position of
+             every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush
+Reduce       Every term moved to its position, nine terms reduced to two by carry-save adders
+Half         Bits 22 to 0 of ``T`` by one carry-propagate add
+Update       ``low = (low << S)[9:0] + T[9:0]``, the only loop of stage 3, and bits 45 to 23 of
+             ``T`` beside it
+Chunk        ``(low << S) >> 10`` plus ``T >> 10`` plus the carry out of the update
+============ ==================================================================================
 
-The number of bits of a macroblock is the number of events of its steps, less one for the put
-that clears ``firstBitFlag``. It is reported with ``o_bits_valid`` once the macroblock's last
-step leaves the outstanding stage, and saturates at 65,535.
+The chunk holds the ``S`` new bits of the stream, oldest first, and one bit above them that is
+the carry into the bits written earlier. ``S`` is at most 35 (three LPS bins of 6 shifts, a
+terminate bin of 7 with its flush of 2, and 8 bypass bins), so ``T`` has 46 bits.
+
+Outstanding bits
+~~~~~~~~~~~~~~~~
+
+``alr_cabac_emit`` holds the bits that a carry can still change: the newest 0 of the stream
+(the head) and the run of 1s after it, counted in a 33-bit register. Everything before the head
+is final. For each chunk, where ``k`` is the number of 1s after the newest 0 of the chunk:
+
+====================== ====================================================================
+Chunk                  Bits made final, and the new pending bits
+====================== ====================================================================
+No carry, holds a 0    Head, run of 1s, chunk bits before its newest 0. New head is that 0
+                       with ``k`` 1s
+No carry, all 1s       None. The run grows by ``S``
+Carry, holds a 0       1, run of 0s, chunk bits before its newest 0. New head as above
+Carry, all 1s          1 and all but the last 0 of the run. That 0 is the new head, followed
+                       by ``S`` 1s
+Flush (last segment)   Head, or 1 on a carry, the run, the whole chunk and the stop bit
+====================== ====================================================================
+
+The final bits of a segment leave as one descriptor: a lead bit, a run of its complement of up
+to 2^33 - 1 bits, and a tail of up to 36 bits. The first bit of a slice is never written
+(``firstBitFlag``). It is always the oldest bit of the first chunk with a shift, and it is
+dropped from the tail or marked on the head that it becomes.
+
+Bits per macroblock
+~~~~~~~~~~~~~~~~~~~
+
+A segment adds ``S`` bits to its macroblock, and one more for the stop bit of the flush. The
+first macroblock in which the first bit of the slice is known to be written loses one. That is
+the segment after which some shift has happened and the stream after the dropped bit is not
+all 1s followed by a 1 in bit 9 of low, or the flush. The count is reported with ``o_bits_valid``
+once the macroblock's last segment leaves the emit stage, and saturates at 65,535.
 
 Bit packer
 ~~~~~~~~~~
 
-The packer takes up to 16 bits of a descriptor per cycle and merges them with the up to 7
-bits left from earlier steps, so it emits one or two bytes a cycle. A descriptor whose bits
-fit in 16 is taken in one cycle. A longer run is taken 16 bits at a time and the tail follows
-in the last cycle, so a carry through a long outstanding run stalls the coder only for the
-cycles its bytes need. At the slice end the remaining bits are padded with zeros to a byte,
-then ``OUT_SLICE_END`` follows with the slice's bin count. ``data[0]`` is the first byte of an
-item in stream order.
+The packer takes up to 16 bits of a descriptor per cycle, lead first, then run, then tail, and
+merges them with the up to 7 bits left from earlier descriptors, so it emits one or two bytes a
+cycle. A long run or a long tail is taken over several cycles. At the slice end the remaining
+bits are padded with zeros to a byte, then ``OUT_SLICE_END`` follows with the slice's bin count.
+``data[0]`` is the first byte of an item in stream order.
 
 FIFOs and counters
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer issues a step only when the descriptor FIFO has room for it and every step
-already in the pipeline, so the stages after the sequencer never stall and no ready signal
-crosses them.
+The merge issues a segment only when the descriptor FIFO has room for it and every segment
+already in stage 3, so the stages after the merge never stall and no ready signal crosses them.
 
 ====================== ======= ============ ===================================================
 Storage                Depth   Width (bits) Reason
 ====================== ======= ============ ===================================================
 Regular group FIFO     8       187          Absorbs bursts of ``alr_se``
 Bypass group FIFO      8       12           Absorbs bursts of ``alr_se``
-Descriptor FIFO        8       73           Four steps in flight plus room to keep issuing
+Stage 2 result FIFO    2       156          Registered ready towards stage 2
+Bypass buffer          16      1            A group can be added while 8 bins are taken
+Descriptor FIFO        16      106          Seven segments in flight plus room to keep issuing
 Output FIFO            2       79           Registered ready towards ``alr_nal``
 ====================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
 Counter                     Width  Reason
 =========================== ====== =========================================================
-``codIRange``               9      256 to 510
-``codILow``                 10     ``codILow + codIRange`` stays within 1024
-``bitsOutstanding``         33     Renormalisation events of the longest slice, see below
-Run left in the packer      33     Same as ``bitsOutstanding``
+Range                       9      256 to 510
+Low                         10     Bits below the stream
+Outstanding run             33     Renormalization events of the longest slice, see below
+Run left in the packer      33     Same as the outstanding run
 Bits of a macroblock        17     16-bit result and a saturation bit
 Bins of a slice             32     Saturating, at most about 2.4e9 in an 8K slice
 Macroblock address          17     129,600 macroblocks at 7680 x 4320
-Context init row            6      58 rows of 8 contexts
 =========================== ====== =========================================================
 
-``bitsOutstanding`` never exceeds the number of renormalisation events since the slice start,
-because every event adds at most one to it. That count is bounded by the slice. A coefficient
-level has at most 16 bits, so a coefficient costs at most 16 regular bins (significance, last
-and 14 prefix bins) and 32 bypass bins (31 of the UEG0 suffix and the sign). A regular bin
-shifts at most 6 times and a bypass bin once, so the 384 coefficients of a macroblock give at
-most 49,152 events. With fewer than 1,000 events for the rest of the macroblock's syntax and
-10 for the termination, a macroblock stays below 2^16 events, and a slice of at most 129,600
-macroblocks below 2^33 - 8. A counter of 33 bits can therefore never wrap. Stalling the coder
-near a smaller limit was not chosen, because outstanding bits can only be resolved by later
-bins, which a stall would hold back. The same bound keeps a macroblock's bit count below
-65,535, so the saturation of ``o_bits`` is never reached with 16-bit levels.
+The outstanding run never exceeds the number of renormalization events since the slice start,
+because every event adds at most one to it. A coefficient level has at most 16 bits, so a
+coefficient costs at most 16 regular bins (significance, last and 14 prefix bins) and 32 bypass
+bins (31 of the UEG0 suffix and the sign). A regular bin shifts at most 6 times and a bypass bin
+once, so the 384 coefficients of a macroblock give at most 49,152 events. With fewer than 1,000
+events for the rest of the macroblock's syntax and 10 for the termination, a macroblock stays
+below 2^16 events, and a slice of at most 129,600 macroblocks below 2^33 - 8. A counter of 33
+bits can therefore never wrap. The same bound keeps a macroblock's bit count below 65,535, so
+the saturation of ``o_bits`` is never reached with 16-bit levels.
 
-Abort, idle and busy
-~~~~~~~~~~~~~~~~~~~~
+Abort, idle and clock enable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``i_flush`` clears every FIFO and every control register in one cycle, so ``o_idle`` follows
-in the next cycle. ``o_busy`` is high while an input is valid, a FIFO holds data, a step is in
-the pipeline, the contexts are being initialised or a bit count is being reported. Between
-slices the packer keeps up to 7 bits, which need no clock.
+``i_flush`` clears every FIFO and every control register in one cycle, so ``o_idle`` follows in
+the next cycle. ``o_busy`` is high only in a cycle in which a step can be taken: an input
+transfer into a FIFO with room, a run or token from the front, stage 1 or 2 with work whose
+result is not blocked by a full result FIFO, a segment issued or in flight in stage 3, a
+descriptor or bit count leaving the emit stage, a descriptor taken by the packer while the
+output FIFO has room, and an item taken by ``alr_nal``. Work held up by ``alr_nal`` therefore
+needs no clock until ``alr_nal`` takes an item. A bypass bin waiting for its regular bin keeps
+no clock either. Between slices the packer keeps up to 7 bits, which need no clock.
+
+Timing
+~~~~~~
+
+TIMING_PLACEHOLDER
+
+Throughput
+~~~~~~~~~~
+
+========================================================= ============ =========================
+Figure                                                    Value        Measured by
+========================================================= ============ =========================
+All bins per cycle at QP 22, whole encoder                3.42         ``make test``
+                                                                       (``top.perf``)
+Enable duty of ``alr_cabac`` at QP 37, over the frame     60.9%        ``make test``
+interval                                                               (``top.perf``)
+========================================================= ============ =========================
+
+The ``top.perf`` figure counts regular, terminate and bypass bins over the cycles in which a bin
+channel is valid or ``alr_cabac`` is busy. Cycles in which ``alr_nal`` holds the coder or
+``alr_se`` leaves it without bins are not counted separately by that test.
+
+The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
+contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes
+at most 8 bypass bins a cycle, the bypass bins of a group being those that follow its regular
+bins. It gives 3.401 regular and terminate bins per coding cycle and 4.042 bins per cycle
+with the bypass bins (291,153 regular and terminate, 63,995 bypass). The test fails when the
+second figure is below 3.
 
 Assertions
 ~~~~~~~~~~
 
-The RTL checks that ``codIRange`` stays within 256 to 510, that ``bitsOutstanding`` stays below
-2^33 - 8 and below the events of the slice, that ``codILow`` never overflows, that the flush
-leaves no outstanding bit, that only a slice start is accepted outside a slice and no bin
-follows the terminating bin, that the descriptor FIFO never overruns, and that every input and
-output group is held while stalled.
+The RTL checks that the range stays within 256 to 510 in stage 2, that the outstanding run stays
+below 2^33 - 8 and below the events of the slice, that a carry always finds a 0 to take it,
+that the first bit of a slice is a 0, that the shift and chunk of a segment fit their widths,
+that the bypass buffer holds no bit beyond its count and never gives more bins than it holds,
+that a slice token meets no half-taken group, that only a slice start is accepted outside a
+slice and no bin follows the terminate bin that ends it, that the descriptor FIFO never
+overruns, and that every input and output group is held while stalled.
 
-Formal proof
+Verification
 ~~~~~~~~~~~~
 
-``dv/formal/cabac/cabac_arith.sby`` proves the range and outstanding properties on
-``alr_cabac_arith``. The harness drives every step kind in any order and any state, with the
-LPS candidates from the real ``alr_cabac_lps``, and flush and reset at any time. The proof
-form uses immediate assertions over the registers, read with ``FORMAL`` and ``SYNTHESIS``
-defined. The case tables are mapped to logic before the proof, because an unmapped read-only
-memory is left unconstrained by induction.
+The testbench ``dv/unit/cabac/tb_cabac.sv`` drives random regular, bypass and terminate bins
+from ``cabac_ref``, a C coder written from clause 9.3.4 of the standard, with random gaps on
+both input channels and random and long stalls on the output, and compares every byte, every
+slice end and every bit count with it. The coder runs on a clock gated by its own ``o_busy``,
+so a busy flag that drops while work is pending fails the comparison. Aborts alternate between
+a flush and a reset. The testbench also checks the bypass order at the merge: every run must
+continue the bypass stream, a regular bin may leave only once the bypass bins of the bin before
+it are out, and the bins of a group leave once each and in order.
 
-=============================================== ============================== ==============
-Property                                        Task and engine                Result
-=============================================== ============================== ==============
-``codIRange`` in 256..510 after every step      ``induction``, smtbmc yices,   proved
-                                                k-induction depth 6
-``bitsOutstanding`` at most the events of the   ``induction``                  proved
-slice and below 2^33 - 8
-Both, from reset                                ``bmc``, smtbmc yices,         no failure
-                                                depth 40
-=============================================== ============================== ==============
+=========== ====================================================================
+Variant     Stimulus
+=========== ====================================================================
+``stall``   12 slices, 25% bypass bins, 30% stalls, aborts
+``stream``  16 slices, no stalls
+``slow``    10 slices, 75% stalls
+``nobypass`` 10 slices, regular and terminate bins only
+=========== ====================================================================
 
-The outstanding proof assumes that a slice has fewer than 2^33 - 8 renormalisation events,
-which the bound above gives. ``abc pdr`` was also tried and had not converged after seven
-minutes on the 33-bit counters, so it is not part of the script. ``make formal`` runs both
-tasks.
+The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
+result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and
+9.3.4.5, and a checksum of the context states at the end of every slice.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+The proofs use immediate assertions over registered history, read with ``FORMAL`` and
+``SYNTHESIS`` defined. The properties are also concurrent assertions that run in every test.
+The times are wall clock on one core.
+
+======================================= =============================================== ==========
+Job                                     Property, engine and depth                      Result
+======================================= =============================================== ==========
+``cabac/cabac_outstanding``             ``alr_cabac_emit`` with any chunks. The         proved,
+                                        outstanding run is at most the events of the    4 s
+                                        slice and below 2^33 - 8. Induction of depth 2
+                                        and a bounded check of depth 20, smtbmc yices
+``cabac/cabac_merge``                   ``alr_cabac_merge`` from reset with any groups  no failure,
+                                        of results, any bypass groups and any credit.   35 s
+                                        Every bypass bin leaves in stream order, a
+                                        regular bin leaves only after the bypass bins
+                                        of the bin before it, and the bins of a group
+                                        leave once each, in lane order. Bounded, depth
+                                        6, smtbmc bitwuzla
+``cabac_hpc/cabac_hpc_contexts``        Stage 1 and the context memory against the      proved
+                                        one-bin procedure. Induction of depth 1, smtbmc
+                                        bitwuzla
+``cabac_hpc/cabac_hpc_update``          Stage 2 against the one-bin procedure.          proved
+                                        Induction of depth 3, smtbmc yices
+``cabac_hpc/cabac_hpc_range``           The range register never holds 511 and every    proved
+                                        result range lies in 256 to 510. Induction of
+                                        depth 4, smtbmc yices, and abc pdr
+``cabac_hpc/cabac_hpc_miter``           Stages 1 and 2 against a one-bin-per-cycle      cover
+                                        coder on 12 bins over 8 contexts. Cover,
+                                        smtbmc yices, depth 16
+``cabac/onebin_arith``                  The one-bin reference coder under               proved
+                                        ``dv/formal/cabac/ref``: its range stays in
+                                        256 to 510 and its outstanding count below the
+                                        events of the slice. Induction of depth 6 and
+                                        a bounded check of depth 40, smtbmc yices
+======================================= =============================================== ==========
+
+The bypass-order proof marks one bypass bin, chosen freely once per trace, with the value 1 and
+gives every other bypass bin the value 0. The merge never looks at bin values, so a bin taken
+out of order would show as the mark in the wrong place. Depth 6 covers about four segments,
+that is up to 16 regular bins and 32 bypass bins. The output proof assumes a slice has fewer
+than 2^33 - 8 renormalization events, which the bound above gives.
+
+The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves it.
+The one-bin coder that ``alr_cabac`` replaced is kept under ``dv/formal/cabac/ref`` as the
+reference for a 12-bin miter of the whole coder (stages 1 to 3). That miter is not built, so
+stage 3 is checked against the standard only by simulation, in ``cabac`` and the top-level
+tests.
 
 Bitstream writer
 ----------------
