@@ -122,7 +122,9 @@ module alr_cabac_merge
     end
   end
 
-  assign progress    = token || (lead_take != '0) || (included != '0);
+  // Taken from registers only, because o_busy depends on it. With no run owed the group
+  // always has a bin left, and an owed run moves as soon as the buffer holds a bin.
+  assign progress    = token || (pend_r == '0) || (buffer_count_r != '0);
   assign issue       = i_coded_valid && i_credit_ok && progress;
   assign o_coded_pop = issue && (token || group_done);
 
@@ -155,19 +157,22 @@ module alr_cabac_merge
     end
   end
 
-  // bypass buffer, oldest bin at the top
+  // Bypass buffer, oldest bin at the top. A new group is placed behind the bins held before
+  // the bins taken are shifted out, so only one shifter follows the segment choice.
   always_comb begin
+    logic [BYP_BUFFER-1:0] joined;
     for (int lane = 0; lane < SEG_BYPASS; lane++) begin
       group_bins[SEG_BYPASS-1-lane] = (lane < 32'(i_byp_count)) && i_byp_bins[lane];
     end
-    o_byp_pop        = i_byp_valid && (buffer_count_r <= BYP_BUFFER_W'(SEG_BYPASS));
-    count_after      = buffer_count_r - (issue ? BYP_BUFFER_W'(used) : '0);
-    buffer_nxt       = issue ? buffer_r << used : buffer_r;
-    buffer_count_nxt = count_after;
+    o_byp_pop   = i_byp_valid && (buffer_count_r <= BYP_BUFFER_W'(SEG_BYPASS));
+    joined      = buffer_r;
+    count_after = buffer_count_r;
     if (o_byp_pop) begin
-      buffer_nxt = buffer_nxt | ({group_bins, {(BYP_BUFFER - SEG_BYPASS) {1'b0}}} >> count_after);
-      buffer_count_nxt = count_after + BYP_BUFFER_W'(i_byp_count);
+      joined      = joined | ({group_bins, {(BYP_BUFFER - SEG_BYPASS) {1'b0}}} >> buffer_count_r);
+      count_after = count_after + BYP_BUFFER_W'(i_byp_count);
     end
+    buffer_nxt       = issue ? joined << used : joined;
+    buffer_count_nxt = count_after - (issue ? BYP_BUFFER_W'(used) : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -224,6 +229,11 @@ module alr_cabac_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (buffer_r & ({BYP_BUFFER{1'b1}} >> buffer_count_r)) == '0)
   else $error("bypass buffer holds bins beyond its count");
+
+  a_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_coded_valid |-> progress == (token || (lead_take != '0) || (included != '0)))
+  else $error("segment progress flag disagrees with the segment");
 
   a_bypass_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
