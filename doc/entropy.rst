@@ -305,7 +305,35 @@ no clock either. Between slices the packer keeps up to 7 bits, which need no clo
 Timing
 ~~~~~~
 
-TIMING_PLACEHOLDER
+``alr_cabac`` was synthesized as a whole with ``make synth SYN_UNIT=cabac`` at the slow corner
+(ASAP7, ``CORNER = WC``) against the 1.876 ns period with 40 ps of clock uncertainty, before
+placement, with the project's ``syn/config.mk`` and ``syn/constraint.sdc``. Ports have 30% of
+the period as input and output delay. The slack of each group of endpoints was read with
+OpenSTA from the same netlist.
+
+============================================= ===============
+Endpoints                                     Setup slack
+============================================= ===============
+Stage 2 range register and results            +111.8 ps
+Stage 1 window                                +308.8 ps
+Context memory                                +333.0 ps
+Front                                         +995.6 ps
+Bypass merge                                  +301.9 ps
+Low register (low-update loop)                +1,070.5 ps
+Terms, reduction and chunk                    +743.0 ps
+Emit stage                                    +837.3 ps
+Bit packer                                    +512.8 ps
+FIFOs                                         +338.7 ps
+Worst, output ports included                  +111.8 ps
+============================================= ===============
+
+The netlist has 115,661 cells and 13,866 um2. The first run of this coder missed by 52.5 ps on
+``o_busy``, whose path went through the whole segment choice of the merge, and a second run had
++3.7 ps on the bypass buffer. The merge now takes its progress flag from registers and joins a
+new bypass group to the buffer before the shift by the bins taken. The slack of the range loop
+moves by about 100 ps from one synthesis to the next. The hold slack before clock tree
+synthesis is -8.8 ps, from input ports with 20 ps of minimum delay. Placement, routing and the
+fast corner have not been run on this unit.
 
 Throughput
 ~~~~~~~~~~
