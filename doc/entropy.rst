@@ -379,7 +379,10 @@ slice end and every bit count with it. The coder runs on a clock gated by its ow
 so a busy flag that drops while work is pending fails the comparison. Aborts alternate between
 a flush and a reset. The testbench also checks the bypass order at the merge: every run must
 continue the bypass stream, a regular bin may leave only once the bypass bins of the bin before
-it are out, and the bins of a group leave once each and in order.
+it are out, and the bins of a group leave once each and in order. Each variant prints the bins
+coded per cycle with bins in the coder or offered to it, with the cycles held by the output and
+the cycles in which the merge waited for bypass bins beside it. These figures depend on the
+random stalls of the variant and are not a throughput target.
 
 =========== ====================================================================
 Variant     Stimulus

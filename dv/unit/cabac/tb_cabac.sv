@@ -507,7 +507,7 @@ module tb_cabac;
   // Bypass order at the merge: every run continues the bypass stream, a regular bin follows
   // only once the bypass bins of the bin before it are out, and the lanes of a group leave
   // once each, in order. The segment is checked against the group held when it was issued.
-  bit                    merge_stream  [$];
+  bit                    merge_stream           [$];
   alr_cabac_pkg::coded_t merge_group;
   int                    merge_owed = 0;
   int                    merge_lane = 0;
@@ -535,15 +535,18 @@ module tb_cabac;
             if (run > 0) begin
               int lane = run - 1;
               if (seg.slot_valid[lane]) begin
-                if (merge_owed != 0) order_fail($sformatf("lane %0d with %0d bins owed", lane, merge_owed));
-                if (lane != merge_lane) order_fail($sformatf("lane %0d, expected %0d", lane, merge_lane));
+                if (merge_owed != 0)
+                  order_fail($sformatf("lane %0d with %0d bins owed", lane, merge_owed));
+                if (lane != merge_lane)
+                  order_fail($sformatf("lane %0d, expected %0d", lane, merge_lane));
                 merge_owed = int'(merge_group.results[lane].tag.bypass_count);
                 merge_lane++;
               end else if (length != 0) begin
                 order_fail($sformatf("run after the empty lane %0d", lane));
               end
             end
-            if (length > merge_owed) order_fail($sformatf("run of %0d, %0d owed", length, merge_owed));
+            if (length > merge_owed)
+              order_fail($sformatf("run of %0d, %0d owed", length, merge_owed));
             merge_owed -= length;
             for (int index = 0; index < length; index++) begin
               if (merge_stream.size() == 0) begin
@@ -570,10 +573,25 @@ module tb_cabac;
   assert property (@(posedge clk) order_errors == 0)
   else $error("bypass bins left the merge out of order");
 
+  // cycles with bins in the coder or offered to it, and those held by the output or short of
+  // bypass bins
+  longint active_cycles = 0;
+  longint stalled_cycles = 0;
+  longint starved_cycles = 0;
+  longint bins_coded = 0;
+
   task automatic count_coding();
     forever begin
       @(posedge clk);
       if (u_dut.seg_valid) coding_cycles++;
+      if (rst_n && !flush) begin
+        if (!idle || reg_valid || byp_valid) active_cycles++;
+        if (out_valid && !out_ready) stalled_cycles++;
+        if (u_dut.coded_valid && !u_dut.u_merge.progress) starved_cycles++;
+        if (u_dut.seg_valid && (u_dut.seg.kind == alr_cabac_pkg::SEG_BINS)) begin
+          bins_coded += longint'(u_dut.seg.bin_total);
+        end
+      end
     end
   endtask
 
@@ -611,6 +629,10 @@ module tb_cabac;
     $display("%0d regular entries and %0d bypass bins sent, %0d cycles, %0d busy, %0d issuing",
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
     $display("%0d bypass bins checked in order at the merge", merge_bins_checked);
+    $display(
+        "%0d bins in %0d active cycles (%0.2f per cycle), %0d cycles held by the output, %0d short of bypass bins",
+        bins_coded, active_cycles, real'(bins_coded) / real'(active_cycles), stalled_cycles,
+        starved_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
