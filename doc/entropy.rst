@@ -384,14 +384,14 @@ coded per cycle with bins in the coder or offered to it, with the cycles held by
 the cycles in which the merge waited for bypass bins beside it. These figures depend on the
 random stalls of the variant and are not a throughput target.
 
-=========== ====================================================================
-Variant     Stimulus
-=========== ====================================================================
-``stall``   12 slices, 25% bypass bins, 30% stalls, aborts
-``stream``  16 slices, no stalls
-``slow``    10 slices, 75% stalls
+============ ===================================================================
+Variant      Stimulus
+============ ===================================================================
+``stall``    12 slices, 25% bypass bins, 30% stalls, aborts
+``stream``   16 slices, no stalls
+``slow``     10 slices, 75% stalls
 ``nobypass`` 10 slices, regular and terminate bins only
-=========== ====================================================================
+============ ===================================================================
 
 The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
 result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and
@@ -401,8 +401,11 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
-``SYNTHESIS`` defined. The properties are also concurrent assertions that run in every test.
-The times are wall clock on one core.
+``SYNTHESIS`` defined. The properties of the stage 3 jobs also run as concurrent assertions in
+simulation, the outstanding bound inside ``alr_cabac_emit`` in every test and the bypass order
+in the ``cabac`` testbench.
+The times are wall clock, from one run of each job on this tree with sby in the job's own
+folder.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -418,19 +421,19 @@ Job                                     Property, engine and depth              
                                         of the bin before it, and the bins of a group
                                         leave once each, in lane order. Bounded, depth
                                         6, smtbmc bitwuzla
-``cabac_hpc/cabac_hpc_contexts``        Stage 1 and the context memory against the      proved
-                                        one-bin procedure. Induction of depth 1, smtbmc
+``cabac_hpc/cabac_hpc_contexts``        Stage 1 and the context memory against the      proved,
+                                        one-bin procedure. Induction of depth 1, smtbmc 87 s
                                         bitwuzla
-``cabac_hpc/cabac_hpc_update``          Stage 2 against the one-bin procedure.          proved
-                                        Induction of depth 3, smtbmc yices
-``cabac_hpc/cabac_hpc_range``           The range register never holds 511 and every    proved
-                                        result range lies in 256 to 510. Induction of
-                                        depth 4, smtbmc yices, and abc pdr
+``cabac_hpc/cabac_hpc_update``          Stage 2 against the one-bin procedure.          proved,
+                                        Induction of depth 3, smtbmc yices              59 s
+``cabac_hpc/cabac_hpc_range``           The range register never holds 511 and every    proved,
+                                        result range lies in 256 to 510. Induction of   4 s and
+                                        depth 4, smtbmc yices, and abc pdr              7 s
 ``cabac_hpc/cabac_hpc_miter``           Stages 1 and 2 against a one-bin-per-cycle      cover
-                                        coder on 12 bins over 8 contexts. Cover,
-                                        smtbmc yices, depth 16
-``cabac/onebin_arith``                  The one-bin reference coder under               proved
-                                        ``dv/formal/cabac/ref``: its range stays in
+                                        coder on 12 bins over 8 contexts. Cover,        reached,
+                                        smtbmc yices, depth 16                          24 s
+``cabac/onebin_arith``                  The one-bin reference coder under               proved,
+                                        ``dv/formal/cabac/ref``: its range stays in     12 s
                                         256 to 510 and its outstanding count below the
                                         events of the slice. Induction of depth 6 and
                                         a bounded check of depth 40, smtbmc yices
@@ -439,8 +442,9 @@ Job                                     Property, engine and depth              
 The bypass-order proof marks one bypass bin, chosen freely once per trace, with the value 1 and
 gives every other bypass bin the value 0. The merge never looks at bin values, so a bin taken
 out of order would show as the mark in the wrong place. Depth 6 covers about four segments,
-that is up to 16 regular bins and 32 bypass bins. The output proof assumes a slice has fewer
-than 2^33 - 8 renormalization events, which the bound above gives.
+that is up to 16 regular bins and 32 bypass bins. A check of depth 8 had not finished step 7
+after four minutes, so the job stops at 6. The outstanding proof assumes a slice has fewer than
+2^33 - 8 renormalization events, which the bound above gives.
 
 The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves it.
 The one-bin coder that ``alr_cabac`` replaced is kept under ``dv/formal/cabac/ref`` as the
