@@ -46,7 +46,7 @@ module alr_rec
     logic                       zero;
     logic                       pass2;
     logic [I8_MODE_W-1:0]       mode;
-    logic [QP_W-1:0]            qp;
+    qp_split_t                  split;
     logic [COEF_SLOT_W-1:0]     slot;
     nbr_wr_req_t                nbr;
     coef_t [3:0]                dc_level;
@@ -177,7 +177,7 @@ module alr_rec
     in_meta.i16       = i_blk.i16;
     in_meta.zero      = i_blk.zero;
     in_meta.mode      = i_blk.mode;
-    in_meta.qp        = i_blk.qp;
+    in_meta.split     = qp_split(i_blk.qp);
     in_meta.slot      = i_blk.slot;
     in_meta.nbr       = i_blk.nbr;
   end
@@ -275,7 +275,7 @@ module alr_rec
       .i_valid(fwd_valid),
       .i_small(meta_r[FWD_LAST].i16),
       .i_zero (meta_r[FWD_LAST].zero),
-      .i_qp   (meta_r[FWD_LAST].qp),
+      .i_split(meta_r[FWD_LAST].split),
       .i_mag  (fwd_mag),
       .i_neg  (fwd_neg),
       .o_valid(quant_valid),
@@ -293,7 +293,7 @@ module alr_rec
       .i_adv  (adv),
       .i_valid(to_dequant),
       .i_small(injecting || meta_r[QUANT_LAST].i16),
-      .i_qp   (injecting ? i16_meta_r.qp : meta_r[QUANT_LAST].qp),
+      .i_split(injecting ? i16_meta_r.split : meta_r[QUANT_LAST].split),
       .i_mag  (deq_mag_in),
       .i_neg  (deq_neg_in),
       .o_valid(deq_valid),
@@ -428,7 +428,7 @@ module alr_rec
       .i_flush(i_flush),
       .i_valid(dc_start_r),
       .i_zero (i16_meta_r.zero),
-      .i_qp   (i16_meta_r.qp),
+      .i_split(i16_meta_r.split),
       .i_dc   (dc_in_r),
       .o_valid(dc_valid),
       .o_level(dc_level),

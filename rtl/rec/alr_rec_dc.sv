@@ -3,16 +3,16 @@ module alr_rec_dc
   import alr_loop_pkg::*;
   import alr_rec_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  logic                             i_valid,
-    input  logic                             i_zero,
-    input  logic  [QP_W-1:0]                 i_qp,
-    input  coef_t [     3:0][3:0]            i_dc,
-    output logic                             o_valid,
-    output coef_t [     3:0][3:0]            o_level,
-    output logic  [     3:0][3:0][DEQ_W-1:0] o_dcy
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  logic                            i_valid,
+    input  logic                            i_zero,
+    input  qp_split_t                       i_split,
+    input  coef_t     [3:0][3:0]            i_dc,
+    output logic                            o_valid,
+    output coef_t     [3:0][3:0]            o_level,
+    output logic      [3:0][3:0][DEQ_W-1:0] o_dcy
 );
 
   localparam int unsigned STAGES = 10;
@@ -23,7 +23,6 @@ module alr_rec_dc
   typedef int mat_t[4][4];
 
   logic        [    STAGES-1:0]      valid_r;
-  logic        [      QP_W-1:0]      qp_r;
   logic                              zero_r;
   logic signed [     SUM_W-1:0]      rows_r    [4] [4];
   logic signed [     SUM_W-1:0]      full_r    [4] [4];
@@ -34,13 +33,12 @@ module alr_rec_dc
   logic signed [     SUM_W-1:0]      inv_rows_r[4] [4];
   logic signed [     SUM_W-1:0]      inv_full_r[4] [4];
   logic signed [DEQ_PROD_W-1:0]      scaled_r  [4] [4];
-  qp_split_t                         split;
+  qp_split_t                         split_r;
   mat_t                              rows;
   mat_t                              full;
   mat_t                              inv_rows;
   mat_t                              inv_full;
 
-  assign split = qp_split(qp_r);
 
   // c * H4 on rows, then H4 * t on columns
   function automatic mat_t hadamard_rows(input mat_t c);
@@ -95,8 +93,8 @@ module alr_rec_dc
   always_ff @(posedge i_clk) begin
     // forward transform
     if (i_valid) begin
-      qp_r   <= i_qp;
-      zero_r <= i_zero;
+      split_r <= i_split;
+      zero_r  <= i_zero;
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
           rows_r[row][col] <= SUM_W'(rows[row][col]);
@@ -126,7 +124,7 @@ module alr_rec_dc
       neg_r[1] <= neg_r[0];
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          prod_r[row][col] <= PROD_W'(abs_r[row][col]) * PROD_W'(MF4_TABLE[split.rem][0]);
+          prod_r[row][col] <= PROD_W'(abs_r[row][col]) * PROD_W'(MF4_TABLE[split_r.rem][0]);
         end
       end
     end
@@ -135,8 +133,8 @@ module alr_rec_dc
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
           logic [PROD_W-1:0] rounded;
-          rounded = prod_r[row][col] + PROD_W'({THIRD_TABLE[split.per], 1'b0});
-          mag_r[row][col] <= zero_r ? '0 : MAG_W'(rounded >> (16 + 32'(split.per)));
+          rounded = prod_r[row][col] + PROD_W'({THIRD_TABLE[split_r.per], 1'b0});
+          mag_r[row][col] <= zero_r ? '0 : MAG_W'(rounded >> (16 + 32'(split_r.per)));
         end
       end
     end
@@ -168,18 +166,18 @@ module alr_rec_dc
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
           scaled_r[row][col] <= DEQ_PROD_W'(inv_full_r[row][col]) *
-              $signed({1'b0, V4_TABLE[split.rem][0], 4'b0});
+              $signed({1'b0, V4_TABLE[split_r.rem][0], 4'b0});
         end
       end
     end
     if (valid_r[8]) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          if (split.per >= 4'd6) begin
-            o_dcy[row][col] <= DEQ_W'(scaled_r[row][col] <<< (split.per - 4'd6));
+          if (split_r.per >= 4'd6) begin
+            o_dcy[row][col] <= DEQ_W'(scaled_r[row][col] <<< (split_r.per - 4'd6));
           end else begin
             o_dcy[row][col] <= DEQ_W'((scaled_r[row][col]
-                + (DEQ_PROD_W'(1) <<< (4'd5 - split.per))) >>> (4'd6 - split.per));
+                + (DEQ_PROD_W'(1) <<< (4'd5 - split_r.per))) >>> (4'd6 - split_r.per));
           end
         end
       end

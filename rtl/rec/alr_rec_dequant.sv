@@ -3,18 +3,18 @@ module alr_rec_dequant
   import alr_loop_pkg::*;
   import alr_rec_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_flush,
-    input  logic                                 i_adv,
-    input  logic                                 i_valid,
-    input  logic                                 i_small,
-    input  logic      [QP_W-1:0]                 i_qp,
-    input  logic      [     7:0][7:0][MAG_W-1:0] i_mag,
-    input  logic      [     7:0][7:0]            i_neg,
-    output logic                                 o_valid,
-    output blk_coef_t                            o_level,
-    output logic      [     7:0][7:0][DEQ_W-1:0] o_deq
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  logic                            i_adv,
+    input  logic                            i_valid,
+    input  logic                            i_small,
+    input  qp_split_t                       i_split,
+    input  logic      [7:0][7:0][MAG_W-1:0] i_mag,
+    input  logic      [7:0][7:0]            i_neg,
+    output logic                            o_valid,
+    output blk_coef_t                       o_level,
+    output logic      [7:0][7:0][DEQ_W-1:0] o_deq
 );
 
   localparam int unsigned PROD_W = 21;
@@ -26,20 +26,18 @@ module alr_rec_dequant
   blk_coef_t                   level_r;
   logic                        small_r;
   logic      [       3:0]      per_r;
-  qp_split_t                   split;
   logic      [       5:0][5:0] v8;
   logic      [       2:0][5:0] v4;
   logic                        left_shift;
   logic      [       3:0]      amount;
 
-  assign split = qp_split(i_qp);
 
   always_comb begin
     for (int cls = 0; cls < 6; cls++) begin
-      v8[cls] = V8_TABLE[split.rem][cls];
+      v8[cls] = V8_TABLE[i_split.rem][cls];
     end
     for (int cls = 0; cls < 3; cls++) begin
-      v4[cls] = V4_TABLE[split.rem][cls];
+      v4[cls] = V4_TABLE[i_split.rem][cls];
     end
   end
 
@@ -55,7 +53,7 @@ module alr_rec_dequant
   always_ff @(posedge i_clk) begin
     if (i_adv && i_valid) begin
       small_r <= i_small;
-      per_r   <= split.per;
+      per_r   <= i_split.per;
       neg_r   <= i_neg;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin

@@ -10,38 +10,36 @@ module alr_rec_quant
     input  logic                            i_valid,
     input  logic                            i_small,
     input  logic                            i_zero,
-    input  logic [QP_W-1:0]                 i_qp,
-    input  logic [     7:0][7:0][MAG_W-1:0] i_mag,
-    input  logic [     7:0][7:0]            i_neg,
+    input  qp_split_t                       i_split,
+    input  logic      [7:0][7:0][MAG_W-1:0] i_mag,
+    input  logic      [7:0][7:0]            i_neg,
     output logic                            o_valid,
-    output logic [     7:0][7:0][MAG_W-1:0] o_mag,
-    output logic [     7:0][7:0]            o_neg
+    output logic      [7:0][7:0][MAG_W-1:0] o_mag,
+    output logic      [7:0][7:0]            o_neg
 );
 
   localparam int unsigned PROD_W = 30;
   localparam int unsigned SHIFT_W = 5;
 
-  logic      [        1:0]       valid_r;
-  logic      [ PROD_W-1:0]       prod_r   [8][8];
-  logic      [        7:0][ 7:0] neg_r;
-  logic      [SHIFT_W-1:0]       shift_r;
-  logic                          zero_r;
-  logic      [       22:0]       offset_r;
-  qp_split_t                     split;
-  logic      [SHIFT_W-1:0]       shift;
-  logic      [        5:0][14:0] mf8;
-  logic      [        2:0][14:0] mf4;
+  logic [        1:0]       valid_r;
+  logic [ PROD_W-1:0]       prod_r   [8][8];
+  logic [        7:0][ 7:0] neg_r;
+  logic [SHIFT_W-1:0]       shift_r;
+  logic                     zero_r;
+  logic [       22:0]       offset_r;
+  logic [SHIFT_W-1:0]       shift;
+  logic [        5:0][14:0] mf8;
+  logic [        2:0][14:0] mf4;
 
   // multipliers of this qp
-  assign split = qp_split(i_qp);
-  assign shift = i_small ? SHIFT_W'(15 + 32'(split.per)) : SHIFT_W'(16 + 32'(split.per));
+  assign shift = i_small ? SHIFT_W'(15 + 32'(i_split.per)) : SHIFT_W'(16 + 32'(i_split.per));
 
   always_comb begin
     for (int cls = 0; cls < 6; cls++) begin
-      mf8[cls] = MF8_TABLE[split.rem][cls];
+      mf8[cls] = MF8_TABLE[i_split.rem][cls];
     end
     for (int cls = 0; cls < 3; cls++) begin
-      mf4[cls] = MF4_TABLE[split.rem][cls];
+      mf4[cls] = MF4_TABLE[i_split.rem][cls];
     end
   end
 
