@@ -48,187 +48,275 @@ module alr_fd
   localparam int unsigned TAGS = 2 ** TAG_W;
 
   // loaded macroblocks
-  logic                                                              head_valid;
-  loop_mb_t                                                          head_mb;
-  logic          [             15:0][     WORD_W-1:0]                head_src;
-  logic          [       WORD_W-1:0]                                 head_top;
-  pix8_t                                                             head_top_right;
-  logic          [        PIX_W-1:0]                                 head_corner;
-  nbr_syntax_t                                                       head_syntax;
-  logic                                                              head_release;
+  logic          [      ENTRIES-1:0]                                 loaded;
+  logic          [      ENTRY_W-1:0]                                 head;
+  loop_mb_t      [      ENTRIES-1:0]                                 entry_mb;
+  logic          [      ENTRIES-1:0][           15:0][   WORD_W-1:0] entry_src;
+  logic          [      ENTRIES-1:0][     WORD_W-1:0]                entry_top;
+  pix8_t         [      ENTRIES-1:0]                                 entry_top_right;
+  logic          [      ENTRIES-1:0][      PIX_W-1:0]                entry_corner;
+  nbr_syntax_t   [      ENTRIES-1:0]                                 entry_syntax;
+  logic          [      ENTRIES-1:0]                                 entry_i16;
+  logic          [      ENTRIES-1:0]                                 entry_avail_a;
+  logic          [      ENTRIES-1:0][            3:0][          2:0] entry_count;
+  logic                                                              release_mb;
   logic                                                              fetch_idle;
   logic                                                              fetch_busy;
-  mb_pos_t                                                           pos;
 
   // schedule
   logic                                                              open;
-  logic          [        TAG_W-1:0]                                 tag;
-  logic          [        TAG_W-1:0]                                 prev_tag;
-  logic          [              1:0]                                 blk;
+  logic          [      ENTRY_W-1:0]                                 open_entry;
+  logic          [        TAG_W-1:0]                                 open_tag;
   logic                                                              setup;
-  logic                                                              refs_ready;
+  logic          [      ENTRY_W-1:0]                                 setup_entry;
+  logic          [        TAG_W-1:0]                                 setup_tag;
+  logic          [        TAG_W-1:0]                                 setup_left;
+  logic          [              1:0]                                 setup_blk;
+  logic                                                              setup_i16;
+  logic          [       SLOT_W-1:0]                                 setup_slot;
   logic                                                              cand_valid;
+  logic          [       SLOT_W-1:0]                                 cand_slot;
   logic          [              1:0]                                 cand_index;
-  logic                                                              launch;
-  logic          [              1:0]                                 launch_index;
-  logic                                                              launch_done;
+  logic                                                              pred_valid;
+  logic          [       SLOT_W-1:0]                                 pred_slot;
+  logic          [              1:0]                                 pred_index;
+  logic                                                              decide;
+  logic          [       SLOT_W-1:0]                                 decide_slot;
+  logic          [              1:0]                                 decide_index;
+  logic                                                              port_free;
+  logic                                                              load;
+  logic                                                              load_commit;
+  logic                                                              load_quad;
+  logic                                                              load_fresh;
+  logic          [       SLOT_W-1:0]                                 load_slot;
+  logic          [              1:0]                                 load_index;
+  logic                                                              quad_launch;
+  logic          [              1:0]                                 quad;
+  logic          [      ENTRY_W-1:0]                                 quad_entry;
+  logic          [        TAG_W-1:0]                                 quad_tag;
   logic                                                              sched_idle;
   logic                                                              sched_busy;
-  logic                                                              slot_free;
+  logic          [  COEF_SLOT_W-1:0]                                 slot_r;
 
-  // committed blocks of the open macroblocks
+  // committed blocks and records of the open macroblocks, by tag
   pix8_t         [         TAGS-1:0][            3:0]                right_r;
   pix8_t         [         TAGS-1:0][            3:0]                bottom_r;
   logic          [         TAGS-1:0][            3:0][I8_MODE_W-1:0] mode_r;
   logic          [         TAGS-1:0][            3:0]                nonzero_r;
   logic          [         TAGS-1:0]                                 i8x8_r;
-
-  // syntax record of the open macroblocks
+  logic          [         TAGS-1:0]                                 zero_r;
   mb_luma_info_t [         TAGS-1:0]                                 info_r;
   logic          [         TAGS-1:0][COEF_SLOT_W-1:0]                info_slot_r;
-  logic          [  COEF_SLOT_W-1:0]                                 slot_r;
+
+  // blocks between setup and decision, by slot
+  logic          [        SLOTS-1:0][      TAG_W-1:0]                slot_tag_r;
+  logic          [        SLOTS-1:0][            1:0]                slot_blk_r;
+  logic          [        SLOTS-1:0][  I8_MODE_W-1:0]                slot_pred_mode_r;
+  logic          [        SLOTS-1:0][            3:0][I8_MODE_W-1:0] slot_mode_r;
+  logic          [        SLOTS-1:0][   LAMBDA_W-1:0]                slot_lambda_r;
+  blk_pix_t      [        SLOTS-1:0]                                 slot_src_r;
+  blk_pix_t      [        SLOTS-1:0][            3:0]                cand_pred_r;
 
   // references
+  logic                                                              avail_a;
+  logic                                                              avail_b;
+  logic                                                              avail_c;
+  logic                                                              avail_d;
   raw_ref_t                                                          raw;
   raw_ref_t                                                          raw_r;
   logic                                                              raw_valid_r;
   logic                                                              raw_i16_r;
   logic          [    I8_MODE_W-1:0]                                 pred_mode;
-  logic          [    I8_MODE_W-1:0]                                 pred_mode_r;
   logic                                                              refs8_valid;
   ref8_t                                                             refs8;
   logic                                                              refs16_ready;
+  blk_pix_t                                                          setup_src;
 
   // prediction and cost
   logic          [    I8_MODE_W-1:0]                                 cand_mode;
-  logic          [    I8_MODE_W-1:0]                                 win_mode;
-  logic          [     LAMBDA_W-1:0]                                 lambda;
   logic          [LAMBDA_BITS_W-1:0]                                 lambda_bits_r;
   logic                                                              pred8_valid;
   blk_pix_t                                                          pred8;
-  logic                                                              pred8_launch_r;
   logic                                                              pred16_valid;
   blk_pix_t                                                          pred16;
-  blk_pix_t                                                          src_blk;
   logic                                                              cost_valid;
   logic          [       COST_W-1:0]                                 cost;
-
-  assign pos = head_mb.cd.pos;
+  blk_pix_t                                                          quad_src;
 
   alr_fd_fetch u_fetch (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_flush         (i_flush),
-      .i_jobs          (i_jobs),
-      .i_mb_valid      (i_mb_valid),
-      .o_mb_ready      (o_mb_ready),
-      .i_mb            (i_mb),
-      .o_rb_valid      (o_rb_valid),
-      .i_rb_ready      (i_rb_ready),
-      .o_rb_addr       (o_rb_addr),
-      .i_rb_data_valid (i_rb_data_valid),
-      .i_rb_data       (i_rb_data),
-      .o_row_release   (o_row_release),
-      .o_nbr_valid     (o_nbr_valid),
-      .i_nbr_ready     (i_nbr_ready),
-      .o_nbr_req       (o_nbr_req),
-      .i_nbr_data_valid(i_nbr_data_valid),
-      .i_nbr_data      (i_nbr_data),
-      .i_nbr_syntax    (i_nbr_syntax),
-      .o_head_valid    (head_valid),
-      .o_head_mb       (head_mb),
-      .o_head_src      (head_src),
-      .o_head_top      (head_top),
-      .o_head_top_right(head_top_right),
-      .o_head_corner   (head_corner),
-      .o_head_syntax   (head_syntax),
-      .i_head_release  (head_release),
-      .o_idle          (fetch_idle),
-      .o_busy          (fetch_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_jobs           (i_jobs),
+      .i_mb_valid       (i_mb_valid),
+      .o_mb_ready       (o_mb_ready),
+      .i_mb             (i_mb),
+      .o_rb_valid       (o_rb_valid),
+      .i_rb_ready       (i_rb_ready),
+      .o_rb_addr        (o_rb_addr),
+      .i_rb_data_valid  (i_rb_data_valid),
+      .i_rb_data        (i_rb_data),
+      .o_row_release    (o_row_release),
+      .o_nbr_valid      (o_nbr_valid),
+      .i_nbr_ready      (i_nbr_ready),
+      .o_nbr_req        (o_nbr_req),
+      .i_nbr_data_valid (i_nbr_data_valid),
+      .i_nbr_data       (i_nbr_data),
+      .i_nbr_syntax     (i_nbr_syntax),
+      .o_loaded         (loaded),
+      .o_head           (head),
+      .o_entry_mb       (entry_mb),
+      .o_entry_src      (entry_src),
+      .o_entry_top      (entry_top),
+      .o_entry_top_right(entry_top_right),
+      .o_entry_corner   (entry_corner),
+      .o_entry_syntax   (entry_syntax),
+      .i_release        (release_mb),
+      .o_idle           (fetch_idle),
+      .o_busy           (fetch_busy)
   );
 
-  assign slot_free = i_coef_slot_free[slot_r];
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_i16[e]     = entry_mb[e].cd.i16;
+      entry_avail_a[e] = entry_mb[e].cd.pos.avail_a;
+      entry_count[e]   = entry_mb[e].cd.cand_count;
+    end
+  end
 
   alr_fd_sched #(
       .TAGS(TAGS)
   ) u_sched (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (i_flush),
-      .i_head_valid     (head_valid),
-      .i_head_i16       (head_mb.cd.i16),
-      .i_head_avail_a   (pos.avail_a),
-      .i_head_cand_count(head_mb.cd.cand_count),
-      .i_slot_free      (slot_free),
-      .o_open           (open),
-      .o_head_release   (head_release),
-      .o_tag            (tag),
-      .o_prev_tag       (prev_tag),
-      .o_blk            (blk),
-      .o_setup          (setup),
-      .i_refs_ready     (refs_ready),
-      .o_cand_valid     (cand_valid),
-      .o_cand_index     (cand_index),
-      .i_cost_valid     (cost_valid),
-      .i_cost           (cost),
-      .o_launch         (launch),
-      .o_launch_index   (launch_index),
-      .i_launch_done    (launch_done),
-      .i_commit_valid   (i_rec_done_valid && i_rec_done.commit),
-      .i_commit_tag     (i_rec_done.tag),
-      .i_commit_blk     (i_rec_done.blk),
-      .i_written_valid  (i_rec_done_valid && i_rec_done.written),
-      .i_written_tag    (i_rec_done.written_tag),
-      .o_idle           (sched_idle),
-      .o_busy           (sched_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_loaded          (loaded),
+      .i_head            (head),
+      .i_entry_i16       (entry_i16),
+      .i_entry_avail_a   (entry_avail_a),
+      .i_entry_cand_count(entry_count),
+      .i_slot_free       (i_coef_slot_free[slot_r]),
+      .o_open            (open),
+      .o_open_entry      (open_entry),
+      .o_open_tag        (open_tag),
+      .o_release         (release_mb),
+      .o_setup           (setup),
+      .o_setup_entry     (setup_entry),
+      .o_setup_tag       (setup_tag),
+      .o_setup_left      (setup_left),
+      .o_setup_blk       (setup_blk),
+      .o_setup_i16       (setup_i16),
+      .o_setup_slot      (setup_slot),
+      .i_refs8_valid     (refs8_valid),
+      .i_refs16_ready    (refs16_ready),
+      .o_cand_valid      (cand_valid),
+      .o_cand_slot       (cand_slot),
+      .o_cand_index      (cand_index),
+      .o_pred_valid      (pred_valid),
+      .o_pred_slot       (pred_slot),
+      .o_pred_index      (pred_index),
+      .i_cost_valid      (cost_valid),
+      .i_cost            (cost),
+      .o_decide          (decide),
+      .o_decide_slot     (decide_slot),
+      .o_decide_index    (decide_index),
+      .i_port_free       (port_free),
+      .o_load            (load),
+      .o_load_commit     (load_commit),
+      .o_load_quad       (load_quad),
+      .o_load_fresh      (load_fresh),
+      .o_load_slot       (load_slot),
+      .o_load_index      (load_index),
+      .o_quad_launch     (quad_launch),
+      .o_quad            (quad),
+      .o_quad_entry      (quad_entry),
+      .o_quad_tag        (quad_tag),
+      .i_commit_valid    (i_rec_done_valid && i_rec_done.commit),
+      .i_commit_tag      (i_rec_done.tag),
+      .i_commit_blk      (i_rec_done.blk),
+      .i_written_valid   (i_rec_done_valid && i_rec_done.written),
+      .i_written_tag     (i_rec_done.written_tag),
+      .o_idle            (sched_idle),
+      .o_busy            (sched_busy)
   );
+
+  // committed pixels, with the commit of this cycle passed straight through
+  function automatic pix8_t right_of(input logic [TAG_W-1:0] tag, input logic [1:0] blk);
+    if (i_rec_done_valid && i_rec_done.commit && (i_rec_done.tag == tag)
+        && (i_rec_done.blk == blk)) begin
+      return i_rec_done.right;
+    end
+    return right_r[tag][blk];
+  endfunction
+
+  function automatic pix8_t bottom_of(input logic [TAG_W-1:0] tag, input logic [1:0] blk);
+    if (i_rec_done_valid && i_rec_done.commit && (i_rec_done.tag == tag)
+        && (i_rec_done.blk == blk)) begin
+      return i_rec_done.bottom;
+    end
+    return bottom_r[tag][blk];
+  endfunction
+
+  assign avail_a = entry_mb[setup_entry].cd.pos.avail_a;
+  assign avail_b = entry_mb[setup_entry].cd.pos.avail_b;
+  assign avail_c = entry_mb[setup_entry].cd.pos.avail_c;
+  assign avail_d = entry_mb[setup_entry].cd.pos.avail_d;
 
   // reference samples of the block or macroblock, read only from committed blocks
   always_comb begin
-    raw = '0;
-    if (head_mb.cd.i16) begin
+    pix8_t left_1;
+    pix8_t left_3;
+    pix8_t own_0;
+    left_1 = right_of(setup_left, 2'd1);
+    left_3 = right_of(setup_left, 2'd3);
+    own_0  = right_of(setup_tag, 2'd0);
+    raw    = '0;
+    if (setup_i16) begin
       for (int k = 0; k < 8; k++) begin
-        raw.left[k]   = right_r[prev_tag][1][k];
-        raw.left[8+k] = right_r[prev_tag][3][k];
+        raw.left[k]   = left_1[k];
+        raw.left[8+k] = left_3[k];
       end
-      raw.top          = head_top;
-      raw.corner       = head_corner;
-      raw.left_avail   = pos.avail_a;
-      raw.top_avail    = pos.avail_b;
-      raw.corner_avail = pos.avail_d;
+      raw.top          = entry_top[setup_entry];
+      raw.corner       = entry_corner[setup_entry];
+      raw.left_avail   = avail_a;
+      raw.top_avail    = avail_b;
+      raw.corner_avail = avail_d;
     end else begin
-      case (blk)
+      case (setup_blk)
         2'd0: begin
-          raw.left[7:0]    = right_r[prev_tag][1];
-          raw.top          = head_top;
-          raw.corner       = head_corner;
-          raw.left_avail   = pos.avail_a;
-          raw.top_avail    = pos.avail_b;
-          raw.corner_avail = pos.avail_d;
+          raw.left[7:0]    = left_1;
+          raw.top          = entry_top[setup_entry];
+          raw.corner       = entry_corner[setup_entry];
+          raw.left_avail   = avail_a;
+          raw.top_avail    = avail_b;
+          raw.corner_avail = avail_d;
         end
         2'd1: begin
-          raw.left[7:0]    = right_r[tag][0];
-          raw.top[7:0]     = head_top[8*PIX_W+:8*PIX_W];
-          raw.top[15:8]    = pos.avail_c ? head_top_right : {8{head_top[16*PIX_W-1-:PIX_W]}};
-          raw.corner       = head_top[8*PIX_W-1-:PIX_W];
-          raw.left_avail   = 1'b1;
-          raw.top_avail    = pos.avail_b;
-          raw.corner_avail = pos.avail_b;
+          raw.left[7:0] = own_0;
+          raw.top[7:0] = entry_top[setup_entry][8*PIX_W+:8*PIX_W];
+          raw.top[15:8]  = avail_c ? entry_top_right[setup_entry]
+                                       : {8{entry_top[setup_entry][16*PIX_W-1-:PIX_W]}};
+          raw.corner = entry_top[setup_entry][8*PIX_W-1-:PIX_W];
+          raw.left_avail = 1'b1;
+          raw.top_avail = avail_b;
+          raw.corner_avail = avail_b;
         end
         2'd2: begin
-          raw.left[7:0]    = right_r[prev_tag][3];
-          raw.top[7:0]     = bottom_r[tag][0];
-          raw.top[15:8]    = bottom_r[tag][1];
-          raw.corner       = right_r[prev_tag][1][7];
-          raw.left_avail   = pos.avail_a;
+          raw.left[7:0]    = left_3;
+          raw.top[7:0]     = bottom_of(setup_tag, 2'd0);
+          raw.top[15:8]    = bottom_of(setup_tag, 2'd1);
+          raw.corner       = left_1[7];
+          raw.left_avail   = avail_a;
           raw.top_avail    = 1'b1;
-          raw.corner_avail = pos.avail_a;
+          raw.corner_avail = avail_a;
         end
         default: begin
-          raw.left[7:0]    = right_r[tag][2];
-          raw.top[7:0]     = bottom_r[tag][1];
-          raw.top[15:8]    = {8{bottom_r[tag][1][7]}};
-          raw.corner       = bottom_r[tag][0][7];
+          pix8_t above;
+          above            = bottom_of(setup_tag, 2'd1);
+          raw.left[7:0]    = right_of(setup_tag, 2'd2);
+          raw.top[7:0]     = above;
+          raw.top[15:8]    = {8{above[7]}};
+          raw.corner       = own_0[7];
           raw.left_avail   = 1'b1;
           raw.top_avail    = 1'b1;
           raw.corner_avail = 1'b1;
@@ -239,34 +327,47 @@ module alr_fd
 
   // predIntra8x8PredMode, clause 8.3.2.1
   always_comb begin
-    logic [I8_MODE_W-1:0] mode_a;
-    logic [I8_MODE_W-1:0] mode_b;
-    logic                 dc_only;
-    case (blk)
+    logic        [I8_MODE_W-1:0] mode_a;
+    logic        [I8_MODE_W-1:0] mode_b;
+    logic                        dc_only;
+    nbr_syntax_t                 above;
+    above = entry_syntax[setup_entry];
+    case (setup_blk)
       2'd0: begin
-        mode_a  = i8x8_r[prev_tag] ? mode_r[prev_tag][1] : I8_DC;
-        mode_b  = head_syntax.i8x8 ? head_syntax.mode2 : I8_DC;
-        dc_only = !pos.avail_a || !pos.avail_b;
+        mode_a  = i8x8_r[setup_left] ? mode_r[setup_left][1] : I8_DC;
+        mode_b  = above.i8x8 ? above.mode2 : I8_DC;
+        dc_only = !avail_a || !avail_b;
       end
       2'd1: begin
-        mode_a  = mode_r[tag][0];
-        mode_b  = head_syntax.i8x8 ? head_syntax.mode3 : I8_DC;
-        dc_only = !pos.avail_b;
+        mode_a  = mode_r[setup_tag][0];
+        mode_b  = above.i8x8 ? above.mode3 : I8_DC;
+        dc_only = !avail_b;
       end
       2'd2: begin
-        mode_a  = i8x8_r[prev_tag] ? mode_r[prev_tag][3] : I8_DC;
-        mode_b  = mode_r[tag][0];
-        dc_only = !pos.avail_a;
+        mode_a  = i8x8_r[setup_left] ? mode_r[setup_left][3] : I8_DC;
+        mode_b  = mode_r[setup_tag][0];
+        dc_only = !avail_a;
       end
       default: begin
-        mode_a  = mode_r[tag][2];
-        mode_b  = mode_r[tag][1];
+        mode_a  = mode_r[setup_tag][2];
+        mode_b  = mode_r[setup_tag][1];
         dc_only = 1'b0;
       end
     endcase
     pred_mode = dc_only ? I8_DC : ((mode_a < mode_b) ? mode_a : mode_b);
   end
 
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      for (int x = 0; x < 8; x++) begin
+        setup_src[y][x] = entry_src[setup_entry][8*32'(setup_blk[1])+y]
+            [8*(8*32'(setup_blk[0])+x)+:PIX_W];
+        quad_src[y][x] = entry_src[quad_entry][8*32'(quad[1])+y][8*(8*32'(quad[0])+x)+:PIX_W];
+      end
+    end
+  end
+
+  // setup registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       raw_valid_r <= 1'b0;
@@ -277,9 +378,16 @@ module alr_fd
 
   always_ff @(posedge i_clk) begin
     if (setup) begin
-      raw_r       <= raw;
-      raw_i16_r   <= head_mb.cd.i16;
-      pred_mode_r <= pred_mode;
+      raw_r     <= raw;
+      raw_i16_r <= setup_i16;
+    end
+    if (setup && !setup_i16) begin
+      slot_tag_r[setup_slot]       <= setup_tag;
+      slot_blk_r[setup_slot]       <= setup_blk;
+      slot_pred_mode_r[setup_slot] <= pred_mode;
+      slot_mode_r[setup_slot]      <= entry_mb[setup_entry].cd.cand_mode[setup_blk];
+      slot_lambda_r[setup_slot]    <= LAMBDA_TABLE[entry_mb[setup_entry].qp];
+      slot_src_r[setup_slot]       <= setup_src;
     end
   end
 
@@ -299,28 +407,22 @@ module alr_fd
       .i_flush(i_flush),
       .i_setup(raw_valid_r && raw_i16_r),
       .i_raw  (raw_r),
-      .i_mode (head_mb.cd.i16_mode),
+      .i_mode (entry_mb[quad_entry].cd.i16_mode),
       .o_ready(refs16_ready),
-      .i_valid(launch && head_mb.cd.i16),
-      .i_quad (blk),
+      .i_valid(quad_launch),
+      .i_quad (quad),
       .o_valid(pred16_valid),
       .o_pred (pred16)
   );
 
-  assign refs_ready = refs8_valid || refs16_ready;
-
   // candidates
-  assign cand_mode  = head_mb.cd.cand_mode[blk][cand_index];
-  assign win_mode   = head_mb.cd.cand_mode[blk][launch_index];
-  assign lambda     = LAMBDA_TABLE[head_mb.qp];
+  assign cand_mode = slot_mode_r[cand_slot][cand_index];
 
   always_ff @(posedge i_clk) begin
     if (cand_valid) begin
-      lambda_bits_r <= (cand_mode == pred_mode_r) ? LAMBDA_BITS_W'(lambda)
-                                                  : LAMBDA_BITS_W'({lambda, 2'b00});
-    end
-    if (cand_valid || launch) begin
-      pred8_launch_r <= launch;
+      lambda_bits_r <= (cand_mode == slot_pred_mode_r[cand_slot])
+          ? LAMBDA_BITS_W'(slot_lambda_r[cand_slot])
+          : LAMBDA_BITS_W'({slot_lambda_r[cand_slot], 2'b00});
     end
   end
 
@@ -328,18 +430,16 @@ module alr_fd
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(cand_valid || (launch && !head_mb.cd.i16)),
-      .i_mode (launch ? win_mode : cand_mode),
+      .i_valid(cand_valid),
+      .i_mode (cand_mode),
       .i_ref  (refs8),
       .o_valid(pred8_valid),
       .o_pred (pred8)
   );
 
-  always_comb begin
-    for (int y = 0; y < 8; y++) begin
-      for (int x = 0; x < 8; x++) begin
-        src_blk[y][x] = head_src[8*32'(blk[1])+y][8*(8*32'(blk[0])+x)+:PIX_W];
-      end
+  always_ff @(posedge i_clk) begin
+    if (pred8_valid) begin
+      cand_pred_r[pred_slot][pred_index] <= pred8;
     end
   end
 
@@ -347,21 +447,21 @@ module alr_fd
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_valid      (pred8_valid && !pred8_launch_r),
-      .i_src        (src_blk),
+      .i_valid      (pred8_valid),
+      .i_src        (slot_src_r[pred_slot]),
       .i_pred       (pred8),
       .i_lambda_bits(lambda_bits_r),
       .o_valid      (cost_valid),
       .o_cost       (cost)
   );
 
-  // winner to reconstruction
-  assign launch_done = o_blk_valid && i_blk_ready;
+  // transfers to reconstruction
+  assign port_free = !o_blk_valid || i_blk_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_blk_valid <= 1'b0;
-    end else if ((pred8_valid && pred8_launch_r) || pred16_valid) begin
+    end else if (load) begin
       o_blk_valid <= 1'b1;
     end else if (i_blk_ready) begin
       o_blk_valid <= 1'b0;
@@ -369,22 +469,29 @@ module alr_fd
   end
 
   always_ff @(posedge i_clk) begin
-    if ((pred8_valid && pred8_launch_r) || pred16_valid) begin
-      o_blk.op                <= REC_RUN;
-      o_blk.final_run         <= 1'b1;
+    if (load) begin
+      logic [TAG_W-1:0] tag;
+      tag = load_quad ? quad_tag : slot_tag_r[load_slot];
+      o_blk.op                <= load_commit ? REC_COMMIT : REC_RUN;
+      o_blk.final_run         <= load_quad;
       o_blk.tag               <= tag;
-      o_blk.blk               <= blk;
-      o_blk.i16               <= head_mb.cd.i16;
-      o_blk.zero              <= head_mb.reduced;
-      o_blk.mode              <= head_mb.cd.i16 ? I8_DC : win_mode;
-      o_blk.qp                <= head_mb.qp;
+      o_blk.blk               <= load_quad ? quad : slot_blk_r[load_slot];
+      o_blk.i16               <= load_quad;
+      o_blk.zero              <= zero_r[tag];
+      o_blk.mode              <= load_quad ? I8_DC : slot_mode_r[load_slot][load_index];
+      o_blk.qp                <= info_r[tag].qp;
       o_blk.slot              <= info_slot_r[tag];
-      o_blk.nbr.seq           <= pos.frame_seq;
-      o_blk.nbr.addr          <= pos.mb_addr;
-      o_blk.nbr.col           <= pos.mb_x;
-      o_blk.nbr.last_in_frame <= pos.last_in_frame;
-      o_blk.src               <= src_blk;
-      o_blk.pred              <= pred16_valid ? pred16 : pred8;
+      o_blk.nbr.seq           <= info_r[tag].pos.frame_seq;
+      o_blk.nbr.addr          <= info_r[tag].pos.mb_addr;
+      o_blk.nbr.col           <= info_r[tag].pos.mb_x;
+      o_blk.nbr.last_in_frame <= info_r[tag].pos.last_in_frame;
+      if (load_quad) begin
+        o_blk.src  <= quad_src;
+        o_blk.pred <= pred16;
+      end else begin
+        o_blk.src  <= slot_src_r[load_slot];
+        o_blk.pred <= load_fresh ? pred8 : cand_pred_r[load_slot][load_index];
+      end
     end
   end
 
@@ -398,25 +505,32 @@ module alr_fd
   end
 
   always_ff @(posedge i_clk) begin
-    logic [TAG_W-1:0] next_tag;
-    next_tag = (32'(tag) == TAGS - 1) ? '0 : tag + 1'b1;
     if (open) begin
-      info_r[next_tag].pos       <= pos;
-      info_r[next_tag].i16       <= head_mb.cd.i16;
-      info_r[next_tag].i16_mode  <= head_mb.cd.i16_mode;
-      info_r[next_tag].prev_flag <= '0;
-      info_r[next_tag].rem_mode  <= '0;
-      info_r[next_tag].cbp_luma  <= '0;
-      info_r[next_tag].qp        <= head_mb.qp;
-      info_slot_r[next_tag]      <= slot_r;
-      i8x8_r[next_tag]           <= !head_mb.cd.i16;
-      nonzero_r[next_tag]        <= '0;
+      info_r[open_tag].pos       <= entry_mb[open_entry].cd.pos;
+      info_r[open_tag].i16       <= entry_mb[open_entry].cd.i16;
+      info_r[open_tag].i16_mode  <= entry_mb[open_entry].cd.i16_mode;
+      info_r[open_tag].prev_flag <= '0;
+      info_r[open_tag].rem_mode  <= '0;
+      info_r[open_tag].cbp_luma  <= '0;
+      info_r[open_tag].qp        <= entry_mb[open_entry].qp;
+      info_slot_r[open_tag]      <= slot_r;
+      i8x8_r[open_tag]           <= !entry_mb[open_entry].cd.i16;
+      zero_r[open_tag]           <= entry_mb[open_entry].reduced;
+      nonzero_r[open_tag]        <= '0;
     end
-    if (launch && !head_mb.cd.i16) begin
-      mode_r[tag][blk] <= win_mode;
-      info_r[tag].prev_flag[blk] <= (win_mode == pred_mode_r);
-      info_r[tag].rem_mode[blk]       <= (win_mode == pred_mode_r) ? 3'd0
-          : ((win_mode < pred_mode_r) ? 3'(win_mode) : 3'(win_mode - 1'b1));
+    if (decide) begin
+      logic [    TAG_W-1:0] tag;
+      logic [          1:0] blk;
+      logic [I8_MODE_W-1:0] mode;
+      logic [I8_MODE_W-1:0] predicted;
+      tag       = slot_tag_r[decide_slot];
+      blk       = slot_blk_r[decide_slot];
+      mode      = slot_mode_r[decide_slot][decide_index];
+      predicted = slot_pred_mode_r[decide_slot];
+      mode_r[tag][blk] <= mode;
+      info_r[tag].prev_flag[blk] <= (mode == predicted);
+      info_r[tag].rem_mode[blk]  <= (mode == predicted) ? 3'd0
+          : ((mode < predicted) ? 3'(mode) : 3'(mode - 1'b1));
     end
     if (i_rec_done_valid && i_rec_done.commit) begin
       right_r[i_rec_done.tag][i_rec_done.blk]   <= i_rec_done.right;
@@ -458,10 +572,22 @@ module alr_fd
   ))
   else $error("block offer changed while stalled");
 
-  a_commit_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rec_done_valid && i_rec_done.commit |-> 32'(i_rec_done.tag) < TAGS)
-  else $error("commit for a tag that is never opened");
+  a_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) load |-> port_free)
+  else $error("transfer loaded over one not yet taken");
+
+  a_quad_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) load_quad == pred16_valid)
+  else $error("intra 16x16 prediction out of step with its transfer");
+
+  a_pred_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pred_valid == pred8_valid)
+  else $error("prediction out of step with its candidate");
+
+  a_fresh_pred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    load_fresh |-> pred8_valid && (pred_index == 2'd0) && (pred_slot == load_slot))
+  else $error("first candidate sent without its prediction");
 `endif
 
 endmodule

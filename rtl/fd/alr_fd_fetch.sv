@@ -29,21 +29,20 @@ module alr_fd_fetch
     input  logic        [WORD_W-1:0] i_nbr_data,
     input  nbr_syntax_t              i_nbr_syntax,
 
-    // oldest loaded macroblock
-    output logic                                 o_head_valid,
-    output loop_mb_t                             o_head_mb,
-    output logic        [      15:0][WORD_W-1:0] o_head_src,
-    output logic        [WORD_W-1:0]             o_head_top,
-    output pix8_t                                o_head_top_right,
-    output logic        [ PIX_W-1:0]             o_head_corner,
-    output nbr_syntax_t                          o_head_syntax,
-    input  logic                                 i_head_release,
+    // loaded macroblocks, released oldest first
+    output logic        [ENTRIES-1:0]                         o_loaded,
+    output logic        [ENTRY_W-1:0]                         o_head,
+    output loop_mb_t    [ENTRIES-1:0]                         o_entry_mb,
+    output logic        [ENTRIES-1:0][      15:0][WORD_W-1:0] o_entry_src,
+    output logic        [ENTRIES-1:0][WORD_W-1:0]             o_entry_top,
+    output pix8_t       [ENTRIES-1:0]                         o_entry_top_right,
+    output logic        [ENTRIES-1:0][ PIX_W-1:0]             o_entry_corner,
+    output nbr_syntax_t [ENTRIES-1:0]                         o_entry_syntax,
+    input  logic                                              i_release,
 
     output logic o_idle,
     output logic o_busy
 );
-
-  localparam int unsigned ENTRIES = 2;
 
   // entries
   logic        [    ENTRIES-1:0]                         loaded_r;
@@ -53,8 +52,8 @@ module alr_fd_fetch
   pix8_t       [    ENTRIES-1:0]                         top_right_r;
   logic        [    ENTRIES-1:0][ PIX_W-1:0]             corner_r;
   nbr_syntax_t [    ENTRIES-1:0]                         syntax_r;
-  logic                                                  load_ptr_r;
-  logic                                                  head_ptr_r;
+  logic        [    ENTRY_W-1:0]                         load_ptr_r;
+  logic        [    ENTRY_W-1:0]                         head_ptr_r;
 
   // loading
   logic                                                  loading_r;
@@ -74,6 +73,10 @@ module alr_fd_fetch
   logic        [  MB_ADDR_W-1:0]                         above_addr_r;
   logic                                                  rb_fire;
   logic                                                  nbr_fire;
+
+  function automatic logic [ENTRY_W-1:0] next_entry(input logic [ENTRY_W-1:0] entry);
+    return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
 
   assign o_mb_ready = !loading_r && !loaded_r[load_ptr_r];
   assign accept     = i_mb_valid && o_mb_ready;
@@ -106,8 +109,8 @@ module alr_fd_fetch
       nbr_issued_r   <= '0;
       nbr_returned_r <= '0;
       nbr_needed_r   <= '0;
-      load_ptr_r     <= 1'b0;
-      head_ptr_r     <= 1'b0;
+      load_ptr_r     <= '0;
+      head_ptr_r     <= '0;
       loaded_r       <= '0;
       o_row_release  <= 1'b0;
     end else begin
@@ -135,12 +138,12 @@ module alr_fd_fetch
       if (load_done) begin
         loading_r            <= 1'b0;
         loaded_r[load_ptr_r] <= 1'b1;
-        load_ptr_r           <= !load_ptr_r;
+        load_ptr_r           <= next_entry(load_ptr_r);
         o_row_release        <= load_last_r;
       end
-      if (i_head_release) begin
+      if (i_release) begin
         loaded_r[head_ptr_r] <= 1'b0;
-        head_ptr_r           <= !head_ptr_r;
+        head_ptr_r           <= next_entry(head_ptr_r);
       end
     end
   end
@@ -171,16 +174,17 @@ module alr_fd_fetch
     end
   end
 
-  assign o_head_valid     = loaded_r[head_ptr_r];
-  assign o_head_mb        = mb_r[head_ptr_r];
-  assign o_head_src       = src_r[head_ptr_r];
-  assign o_head_top       = top_r[head_ptr_r];
-  assign o_head_top_right = top_right_r[head_ptr_r];
-  assign o_head_corner    = corner_r[head_ptr_r];
-  assign o_head_syntax    = syntax_r[head_ptr_r];
+  assign o_loaded          = loaded_r;
+  assign o_head            = head_ptr_r;
+  assign o_entry_mb        = mb_r;
+  assign o_entry_src       = src_r;
+  assign o_entry_top       = top_r;
+  assign o_entry_top_right = top_right_r;
+  assign o_entry_corner    = corner_r;
+  assign o_entry_syntax    = syntax_r;
 
-  assign o_idle           = !loading_r && (loaded_r == '0) && !o_row_release;
-  assign o_busy           = accept || loading_r || i_head_release || o_row_release;
+  assign o_idle            = !loading_r && (loaded_r == '0) && !o_row_release;
+  assign o_busy            = accept || loading_r || i_release || o_row_release;
 
 `ifndef SYNTHESIS
   a_rb_stable :
@@ -208,7 +212,7 @@ module alr_fd_fetch
   else $error("top-line data without a request");
 
   a_release_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_release |-> o_head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> loaded_r[head_ptr_r])
   else $error("release of an empty entry");
 `endif
 

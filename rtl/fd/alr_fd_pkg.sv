@@ -15,6 +15,12 @@ package alr_fd_pkg;
   // verilog_format: on
 
   localparam int unsigned REF_COUNT = 25;
+
+  // loop capacity: macroblocks held by the intake and blocks between setup and decision
+  localparam int unsigned ENTRIES = 3;
+  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SLOT_W = 1;
   localparam int unsigned LAMBDA_BITS_W = 9;
 
   // filtered reference line, p'[-1, 7] up to p'[-1, -1], then along the top to p'[15, -1]

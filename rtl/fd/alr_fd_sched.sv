@@ -3,34 +3,61 @@ module alr_fd_sched
   import alr_loop_pkg::*;
   import alr_fd_pkg::*;
 #(
-    parameter int unsigned TAGS = 2 ** TAG_W
+    parameter int unsigned TAGS       = 2 ** TAG_W,
+    parameter int unsigned COST_DELAY = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
-    // oldest loaded macroblock
-    input  logic            i_head_valid,
-    input  logic            i_head_i16,
-    input  logic            i_head_avail_a,
-    input  logic [3:0][2:0] i_head_cand_count,
-    input  logic            i_slot_free,
-    output logic            o_open,
-    output logic            o_head_release,
+    // loaded macroblocks
+    input  logic [ENTRIES-1:0]           i_loaded,
+    input  logic [ENTRY_W-1:0]           i_head,
+    input  logic [ENTRIES-1:0]           i_entry_i16,
+    input  logic [ENTRIES-1:0]           i_entry_avail_a,
+    input  logic [ENTRIES-1:0][3:0][2:0] i_entry_cand_count,
+    input  logic                         i_slot_free,
+    output logic                         o_open,
+    output logic [ENTRY_W-1:0]           o_open_entry,
+    output logic [  TAG_W-1:0]           o_open_tag,
+    output logic                         o_release,
 
-    // block in work
-    output logic [ TAG_W-1:0] o_tag,
-    output logic [ TAG_W-1:0] o_prev_tag,
-    output logic [       1:0] o_blk,
-    output logic              o_setup,
-    input  logic              i_refs_ready,
+    // block setup
+    output logic               o_setup,
+    output logic [ENTRY_W-1:0] o_setup_entry,
+    output logic [  TAG_W-1:0] o_setup_tag,
+    output logic [  TAG_W-1:0] o_setup_left,
+    output logic [        1:0] o_setup_blk,
+    output logic               o_setup_i16,
+    output logic [ SLOT_W-1:0] o_setup_slot,
+    input  logic               i_refs8_valid,
+    input  logic               i_refs16_ready,
+
+    // candidates and costs
     output logic              o_cand_valid,
+    output logic [SLOT_W-1:0] o_cand_slot,
     output logic [       1:0] o_cand_index,
+    output logic              o_pred_valid,
+    output logic [SLOT_W-1:0] o_pred_slot,
+    output logic [       1:0] o_pred_index,
     input  logic              i_cost_valid,
     input  logic [COST_W-1:0] i_cost,
-    output logic              o_launch,
-    output logic [       1:0] o_launch_index,
-    input  logic              i_launch_done,
+    output logic              o_decide,
+    output logic [SLOT_W-1:0] o_decide_slot,
+    output logic [       1:0] o_decide_index,
+
+    // transfers to reconstruction
+    input  logic               i_port_free,
+    output logic               o_load,
+    output logic               o_load_commit,
+    output logic               o_load_quad,
+    output logic               o_load_fresh,
+    output logic [ SLOT_W-1:0] o_load_slot,
+    output logic [        1:0] o_load_index,
+    output logic               o_quad_launch,
+    output logic [        1:0] o_quad,
+    output logic [ENTRY_W-1:0] o_quad_entry,
+    output logic [  TAG_W-1:0] o_quad_tag,
 
     // reconstruction reports
     input logic             i_commit_valid,
@@ -43,155 +70,336 @@ module alr_fd_sched
     output logic o_busy
 );
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_WAIT,
-    ST_SETUP,
-    ST_EVAL,
-    ST_DECIDE,
-    ST_LAUNCH
-  } state_e;
+  localparam int unsigned MBS = 2;
 
-  state_e                   state_r;
-  state_e                   state_nxt;
-  logic   [ TAG_W-1:0]      tag_r;
-  logic   [ TAG_W-1:0]      prev_tag_r;
-  logic   [ TAG_W-1:0]      next_tag;
-  logic   [       1:0]      blk_r;
-  logic                     i16_r;
-  logic                     avail_a_r;
-  logic   [       3:0][2:0] count_r;
-  logic   [       2:0]      issued_r;
-  logic   [       2:0]      arrived_r;
-  logic   [COST_W-1:0]      best_r;
-  logic   [       1:0]      win_r;
-  logic                     launch_sent_r;
-  logic   [  TAGS-1:0][3:0] committed_r;
-  logic   [  TAGS-1:0]      pending_r;
-  logic   [       3:0]      own;
-  logic   [       3:0]      left;
-  logic                     ready;
-  logic                     can_open;
-  logic                     last_launch;
+  typedef enum logic [1:0] {
+    WHOLE_IDLE,
+    WHOLE_SETUP,
+    WHOLE_QUADS
+  } whole_e;
 
-  assign next_tag = (32'(tag_r) == TAGS - 1) ? '0 : tag_r + 1'b1;
-  assign own      = committed_r[tag_r];
-  assign left     = committed_r[prev_tag_r];
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [1:0]        index;
+    logic              last;
+  } cand_tag_t;
 
-  // neighbours a block reads, all committed
+  // open macroblocks, oldest first
+  logic      [       MBS-1:0]                   mb_valid_r;
+  logic      [       MBS-1:0][ENTRY_W-1:0]      mb_entry_r;
+  logic      [       MBS-1:0][  TAG_W-1:0]      mb_tag_r;
+  logic      [       MBS-1:0]                   mb_i16_r;
+  logic      [       MBS-1:0]                   mb_avail_a_r;
+  logic      [       MBS-1:0][        1:0]      mb_blk_r;
+  logic      [       MBS-1:0][        3:0][2:0] mb_count_r;
+  logic                                         old_r;
+  logic                                         last_pick_r;
+  logic      [   ENTRY_W-1:0]                   open_ptr_r;
+  logic      [     TAG_W-1:0]                   next_tag_r;
+
+  // commit scoreboard and outstanding records
+  logic      [      TAGS-1:0][        3:0]      committed_r;
+  logic      [      TAGS-1:0][        3:0]      committed;
+  logic      [      TAGS-1:0]                   pending_r;
+
+  // setup pipeline and candidate issue
+  logic      [           2:0]                   gap_r;
+  logic      [           2:0]                   ref_valid_r;
+  logic      [           2:0][ SLOT_W-1:0]      ref_slot_r;
+  logic      [           2:0]                   ref_count;
+  logic                                         issue_active_r;
+  logic      [    SLOT_W-1:0]                   issue_slot_r;
+  logic      [           1:0]                   issue_index_r;
+  logic      [COST_DELAY-1:0]                   cand_valid_r;
+  cand_tag_t [COST_DELAY-1:0]                   cand_tag_r;
+
+  // blocks between setup and decision
+  logic      [     SLOTS-1:0]                   slot_busy_r;
+  logic      [     SLOTS-1:0][        2:0]      slot_count_r;
+  logic      [     SLOTS-1:0][ COST_W-1:0]      best_cost_r;
+  logic      [     SLOTS-1:0][        1:0]      best_index_r;
+  logic      [     SLOTS-1:0]                   run_pending_r;
+  logic      [     SLOTS-1:0]                   decide_pending_r;
+  logic      [     SLOTS-1:0][        1:0]      sent_index_r;
+
+  // intra 16x16 macroblock
+  whole_e                                       whole_r;
+  logic                                         whole_mb_r;
+  logic      [           1:0]                   quad_r;
+  logic                                         quad_flight_r;
+
+  // choice
+  logic      [       MBS-1:0]                   ready;
+  logic                                         pick;
+  logic                                         any_ready;
+  logic                                         free_slot;
+  logic                                         slot_avail;
+  logic                                         can_setup;
+  logic                                         can_open;
+  logic                                         open_index;
+  cand_tag_t                                    cost_tag;
+  logic                                         cost_wins;
+  logic      [           1:0]                   final_index;
+  logic      [     SLOTS-1:0]                   decide_load;
+  logic      [     SLOTS-1:0]                   run_load;
+  logic                                         fresh_request;
+  logic                                         fresh_load;
+  logic      [   ENTRY_W-1:0]                   release_entry;
+
+  function automatic logic [TAG_W-1:0] tag_before(input logic [TAG_W-1:0] tag);
+    return (tag == '0) ? TAG_W'(TAGS - 1) : tag - 1'b1;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry);
+    return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  // commits of this cycle count at once, so a block waiting on them starts without a bubble
   always_comb begin
-    ready = 1'b0;
-    if (i16_r) begin
-      ready = !avail_a_r || (left[1] && left[3]);
-    end else begin
-      case (blk_r)
-        2'd0: ready = !avail_a_r || left[1];
-        2'd1: ready = own[0];
-        2'd2: ready = own[0] && own[1] && (!avail_a_r || (left[1] && left[3]));
-        default: ready = own[0] && own[1] && own[2];
-      endcase
+    committed = committed_r;
+    if (i_commit_valid) begin
+      committed[i_commit_tag][i_commit_blk] = 1'b1;
     end
   end
 
-  assign can_open    = i_head_valid && !pending_r[next_tag] && i_slot_free;
-  assign last_launch = (blk_r == 2'd3);
-
+  // readiness of each open macroblock's next block
   always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      ST_IDLE:   if (can_open) state_nxt = ST_WAIT;
-      ST_WAIT:   if (ready) state_nxt = ST_SETUP;
-      ST_SETUP: begin
-        if (i_refs_ready) begin
-          state_nxt = i16_r ? ST_LAUNCH : ST_EVAL;
+    for (int m = 0; m < MBS; m++) begin
+      logic [TAG_W-1:0] own;
+      logic [TAG_W-1:0] left;
+      logic             avail_a;
+      own      = mb_tag_r[m];
+      left     = tag_before(mb_tag_r[m]);
+      avail_a  = mb_avail_a_r[m];
+      ready[m] = 1'b0;
+      if (mb_valid_r[m]) begin
+        if (mb_i16_r[m]) begin
+          ready[m] = committed[left][3] && (whole_r == WHOLE_IDLE) && (slot_busy_r == '0)
+              && !issue_active_r && (ref_valid_r == '0);
+        end else begin
+          case (mb_blk_r[m])
+            2'd0: ready[m] = !avail_a || committed[left][1];
+            2'd1: ready[m] = committed[own][0];
+            2'd2:
+            ready[m] = committed[own][0] && committed[own][1] && (!avail_a || (committed[left][1] && committed[left][3]));
+            default:
+            ready[m] = committed[own][0] && committed[own][1] && committed[own][2] && committed[left][3];
+          endcase
         end
       end
-      ST_EVAL:   if (issued_r + 1'b1 == count_r[blk_r]) state_nxt = ST_DECIDE;
-      ST_DECIDE: if (arrived_r == count_r[blk_r]) state_nxt = ST_LAUNCH;
-      ST_LAUNCH: begin
-        if (i_launch_done) begin
-          if (last_launch) begin
-            state_nxt = ST_IDLE;
-          end else if (i16_r) begin
-            state_nxt = ST_LAUNCH;
-          end else begin
-            state_nxt = ST_WAIT;
-          end
-        end
-      end
-      default:   state_nxt = ST_IDLE;
-    endcase
+    end
   end
 
-  assign o_open         = (state_r == ST_IDLE) && can_open;
-  assign o_setup        = (state_r == ST_WAIT) && ready;
-  assign o_cand_valid   = (state_r == ST_EVAL);
-  assign o_cand_index   = issued_r[1:0];
-  assign o_launch       = (state_r == ST_LAUNCH) && !launch_sent_r;
-  assign o_launch_index = win_r;
-  assign o_head_release = (state_r == ST_LAUNCH) && i_launch_done && last_launch;
-  assign o_tag          = tag_r;
-  assign o_prev_tag     = prev_tag_r;
-  assign o_blk          = blk_r;
+  // the macroblock not picked last goes first, which gives the interlaced order
+  always_comb begin
+    any_ready = ready != '0;
+    if (ready[0] && ready[1]) begin
+      pick = !last_pick_r;
+    end else begin
+      pick = ready[1];
+    end
+  end
+
+  assign free_slot = slot_busy_r[0] ? 1'b1 : 1'b0;
+  assign slot_avail = !slot_busy_r[free_slot];
+  assign can_setup  = any_ready && (gap_r == '0) && (whole_r == WHOLE_IDLE)
+      && (mb_i16_r[pick] || slot_avail);
+
+  assign o_setup = can_setup;
+  assign o_setup_entry = mb_entry_r[pick];
+  assign o_setup_tag = mb_tag_r[pick];
+  assign o_setup_left = tag_before(mb_tag_r[pick]);
+  assign o_setup_blk = mb_blk_r[pick];
+  assign o_setup_i16 = mb_i16_r[pick];
+  assign o_setup_slot = free_slot;
+
+  // a macroblock opens into the free context once the older one has one
+  assign open_index = mb_valid_r[old_r] ? !old_r : old_r;
+  assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free
+      && !pending_r[next_tag_r];
+  assign o_open = can_open;
+  assign o_open_entry = open_ptr_r;
+  assign o_open_tag = next_tag_r;
+
+  // candidates, one per cycle, the first on the cycle its references arrive
+  assign ref_count = slot_count_r[ref_slot_r[2]];
+  assign o_cand_valid = i_refs8_valid || issue_active_r;
+  assign o_cand_slot = i_refs8_valid ? ref_slot_r[2] : issue_slot_r;
+  assign o_cand_index = i_refs8_valid ? 2'd0 : issue_index_r;
+  assign o_pred_valid = cand_valid_r[0];
+  assign o_pred_slot = cand_tag_r[0].slot;
+  assign o_pred_index = cand_tag_r[0].index;
+
+  // costs come back in issue order
+  assign cost_tag = cand_tag_r[COST_DELAY-1];
+  assign cost_wins = (cost_tag.index == 2'd0) || (i_cost < best_cost_r[cost_tag.slot]);
+  assign final_index = cost_wins ? cost_tag.index : best_index_r[cost_tag.slot];
+  assign o_decide = i_cost_valid && cost_tag.last;
+  assign o_decide_slot = cost_tag.slot;
+  assign o_decide_index = final_index;
+
+  // port to reconstruction: quadrants, then decisions, then restarts, then first candidates
+  assign fresh_request = cand_valid_r[0] && (cand_tag_r[0].index == 2'd0);
+
+  always_comb begin
+    decide_load = '0;
+    run_load    = '0;
+    fresh_load  = 1'b0;
+    if (i_port_free && !quad_flight_r && (whole_r != WHOLE_QUADS)) begin
+      if (decide_pending_r[0] && !run_pending_r[0]) begin
+        decide_load[0] = 1'b1;
+      end else if (decide_pending_r[1] && !run_pending_r[1]) begin
+        decide_load[1] = 1'b1;
+      end else if (run_pending_r[0]) begin
+        run_load[0] = 1'b1;
+      end else if (run_pending_r[1]) begin
+        run_load[1] = 1'b1;
+      end else if (fresh_request) begin
+        fresh_load = 1'b1;
+      end
+    end
+  end
+
+  assign o_quad_launch = (whole_r == WHOLE_QUADS) && i_port_free && !quad_flight_r;
+  assign o_quad        = quad_r;
+  assign o_quad_entry  = mb_entry_r[whole_mb_r];
+  assign o_quad_tag    = mb_tag_r[whole_mb_r];
+
+  assign o_load        = quad_flight_r || (decide_load != '0) || (run_load != '0) || fresh_load;
+  assign o_load_quad   = quad_flight_r;
+  assign o_load_commit = decide_load != '0;
+  assign o_load_fresh  = fresh_load;
+  always_comb begin
+    if (fresh_load) begin
+      o_load_slot = cand_tag_r[0].slot;
+    end else if ((decide_load[1] || run_load[1])) begin
+      o_load_slot = 1'b1;
+    end else begin
+      o_load_slot = 1'b0;
+    end
+  end
+  assign o_load_index = fresh_load ? 2'd0 : best_index_r[o_load_slot];
+
+  // a macroblock leaves the intake with its last setup, or with its last quadrant
+  assign release_entry = quad_flight_r ? mb_entry_r[whole_mb_r] : mb_entry_r[pick];
+  assign o_release = (o_setup && !o_setup_i16 && (o_setup_blk == 2'd3))
+      || (quad_flight_r && (quad_r == 2'd3));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r       <= ST_IDLE;
-      tag_r         <= '0;
-      prev_tag_r    <= '0;
-      blk_r         <= '0;
-      i16_r         <= 1'b0;
-      avail_a_r     <= 1'b0;
-      count_r       <= '0;
-      issued_r      <= '0;
-      arrived_r     <= '0;
-      best_r        <= '0;
-      win_r         <= '0;
-      launch_sent_r <= 1'b0;
-      committed_r   <= '0;
-      pending_r     <= '0;
+      mb_valid_r       <= '0;
+      mb_blk_r         <= '0;
+      old_r            <= 1'b0;
+      last_pick_r      <= 1'b0;
+      open_ptr_r       <= '0;
+      next_tag_r       <= TAG_W'(1);
+      committed_r      <= '0;
+      committed_r[0]   <= 4'hf;
+      pending_r        <= '0;
+      gap_r            <= '0;
+      ref_valid_r      <= '0;
+      issue_active_r   <= 1'b0;
+      cand_valid_r     <= '0;
+      slot_busy_r      <= '0;
+      run_pending_r    <= '0;
+      decide_pending_r <= '0;
+      whole_r          <= WHOLE_IDLE;
+      quad_r           <= '0;
+      quad_flight_r    <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-
-      // macroblock open
+      // open
       if (o_open) begin
-        tag_r                 <= next_tag;
-        prev_tag_r            <= tag_r;
-        blk_r                 <= '0;
-        i16_r                 <= i_head_i16;
-        avail_a_r             <= i_head_avail_a;
-        count_r               <= i_head_cand_count;
-        committed_r[next_tag] <= '0;
-        pending_r[next_tag]   <= 1'b1;
-      end
-
-      // candidates
-      if (o_setup) begin
-        issued_r  <= '0;
-        arrived_r <= '0;
-      end
-      if (o_cand_valid) begin
-        issued_r <= issued_r + 1'b1;
-      end
-      if (i_cost_valid) begin
-        arrived_r <= arrived_r + 1'b1;
-        if ((arrived_r == '0) || (i_cost < best_r)) begin
-          best_r <= i_cost;
-          win_r  <= arrived_r[1:0];
+        mb_valid_r[open_index]  <= 1'b1;
+        mb_blk_r[open_index]    <= '0;
+        open_ptr_r              <= entry_after(open_ptr_r);
+        next_tag_r              <= next_tag_r + 1'b1;
+        committed_r[next_tag_r] <= '0;
+        pending_r[next_tag_r]   <= 1'b1;
+        if (!mb_valid_r[old_r]) begin
+          old_r <= open_index;
         end
       end
-      if ((state_r == ST_SETUP) && i_refs_ready && i16_r) begin
-        win_r <= '0;
+
+      // setup
+      ref_valid_r <= {ref_valid_r[1:0], o_setup && !o_setup_i16};
+      if (gap_r != '0) begin
+        gap_r <= gap_r - 1'b1;
+      end
+      if (o_setup) begin
+        last_pick_r <= pick;
+        if (o_setup_i16) begin
+          whole_r    <= WHOLE_SETUP;
+          whole_mb_r <= pick;
+          quad_r     <= '0;
+        end else begin
+          slot_busy_r[free_slot]      <= 1'b1;
+          slot_count_r[free_slot]     <= mb_count_r[pick][mb_blk_r[pick]];
+          best_index_r[free_slot]     <= '0;
+          run_pending_r[free_slot]    <= 1'b0;
+          decide_pending_r[free_slot] <= 1'b0;
+          gap_r                       <= mb_count_r[pick][mb_blk_r[pick]] - 1'b1;
+          mb_blk_r[pick]              <= mb_blk_r[pick] + 1'b1;
+          if (mb_blk_r[pick] == 2'd3) begin
+            mb_valid_r[pick] <= 1'b0;
+            old_r            <= !pick;
+          end
+        end
       end
 
-      // launches
-      if (o_launch) begin
-        launch_sent_r <= 1'b1;
+      // candidate issue
+      if (i_refs8_valid) begin
+        issue_active_r <= ref_count > 3'd1;
+        issue_slot_r   <= ref_slot_r[2];
+        issue_index_r  <= 2'd1;
+      end else if (issue_active_r) begin
+        issue_index_r <= issue_index_r + 1'b1;
+        if (3'(issue_index_r) + 3'd1 == slot_count_r[issue_slot_r]) begin
+          issue_active_r <= 1'b0;
+        end
       end
-      if ((state_r == ST_LAUNCH) && i_launch_done) begin
-        launch_sent_r <= 1'b0;
-        if (!last_launch) begin
-          blk_r <= blk_r + 1'b1;
+      cand_valid_r <= {cand_valid_r[COST_DELAY-2:0], o_cand_valid};
+
+      // transfers
+      for (int s = 0; s < SLOTS; s++) begin
+        if (run_load[s]) begin
+          run_pending_r[s] <= 1'b0;
+        end
+        if (decide_load[s]) begin
+          decide_pending_r[s] <= 1'b0;
+          slot_busy_r[s]      <= 1'b0;
+        end
+      end
+
+      // costs and decisions
+      if (i_cost_valid) begin
+        if (cost_wins) begin
+          best_cost_r[cost_tag.slot]  <= i_cost;
+          best_index_r[cost_tag.slot] <= cost_tag.index;
+          if (cost_tag.index != 2'd0) begin
+            run_pending_r[cost_tag.slot] <= 1'b1;
+          end
+        end
+        if (cost_tag.last) begin
+          decide_pending_r[cost_tag.slot] <= 1'b1;
+        end
+      end
+
+      // first candidate waits for the port
+      if (fresh_request && !fresh_load) begin
+        run_pending_r[cand_tag_r[0].slot] <= 1'b1;
+      end
+
+      // intra 16x16 quadrants, each loaded the cycle after its launch
+      if ((whole_r == WHOLE_SETUP) && i_refs16_ready) begin
+        whole_r <= WHOLE_QUADS;
+      end
+      quad_flight_r <= o_quad_launch;
+      if (quad_flight_r) begin
+        quad_r <= quad_r + 1'b1;
+        if (quad_r == 2'd3) begin
+          whole_r                <= WHOLE_IDLE;
+          mb_valid_r[whole_mb_r] <= 1'b0;
+          old_r                  <= !whole_mb_r;
         end
       end
 
@@ -205,74 +413,121 @@ module alr_fd_sched
     end
   end
 
-  assign o_idle = (state_r == ST_IDLE) && (pending_r == '0);
-
-  // quiet while waiting on a neighbour, a free slot or a written report, which all arrive as inputs
-  assign o_busy = ((state_r != ST_IDLE) && (state_r != ST_WAIT)) || o_open || o_setup
-      || i_cost_valid || i_commit_valid || i_written_valid;
-
-`ifndef SYNTHESIS
-  logic [3:0][COST_W-1:0] seen_cost_r;
-  logic                   cost_ok;
-  logic [3:0]             reads_own;
-  logic [3:0]             reads_left;
-
-  // blocks whose pixels the setup reads, as the reference mux in alr_fd picks them
-  always_comb begin
-    reads_own  = '0;
-    reads_left = '0;
-    if (i16_r) begin
-      reads_left = 4'b1010;
-    end else begin
-      case (blk_r)
-        2'd0: reads_left = 4'b0010;
-        2'd1: reads_own = 4'b0001;
-        2'd2: begin
-          reads_own  = 4'b0011;
-          reads_left = 4'b1010;
-        end
-        default: reads_own = 4'b0111;
-      endcase
+  always_ff @(posedge i_clk) begin
+    if (o_open) begin
+      mb_entry_r[open_index]   <= open_ptr_r;
+      mb_tag_r[open_index]     <= next_tag_r;
+      mb_i16_r[open_index]     <= i_entry_i16[open_ptr_r];
+      mb_avail_a_r[open_index] <= i_entry_avail_a[open_ptr_r];
+      mb_count_r[open_index]   <= i_entry_cand_count[open_ptr_r];
     end
-    if (!avail_a_r) begin
-      reads_left = '0;
+    if (o_setup && !o_setup_i16) begin
+      ref_slot_r[0] <= free_slot;
+    end
+    for (int stage = 1; stage < 3; stage++) begin
+      if (ref_valid_r[stage-1]) begin
+        ref_slot_r[stage] <= ref_slot_r[stage-1];
+      end
+    end
+    if (o_cand_valid) begin
+      cand_tag_r[0] <= '{
+          slot: o_cand_slot,
+          index: o_cand_index,
+          last: 3'(o_cand_index) + 3'd1 == slot_count_r[o_cand_slot]
+      };
+    end
+    for (int stage = 1; stage < COST_DELAY; stage++) begin
+      if (cand_valid_r[stage-1]) begin
+        cand_tag_r[stage] <= cand_tag_r[stage-1];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (fresh_load && (cand_tag_r[0].slot == SLOT_W'(s))) begin
+        sent_index_r[s] <= 2'd0;
+      end
+      if (run_load[s]) begin
+        sent_index_r[s] <= best_index_r[s];
+      end
     end
   end
+
+  assign o_idle = (mb_valid_r == '0) && (slot_busy_r == '0) && (pending_r == '0)
+      && (whole_r == WHOLE_IDLE) && (ref_valid_r == '0) && !issue_active_r
+      && (cand_valid_r == '0) && !quad_flight_r;
+
+  // quiet while open macroblocks only wait on commits, a free slot or a written report
+  assign o_busy = o_open || o_setup || (ref_valid_r != '0) || issue_active_r
+      || (cand_valid_r != '0) || (run_pending_r != '0) || (decide_pending_r != '0)
+      || (whole_r != WHOLE_IDLE) || quad_flight_r || i_cost_valid || i_refs8_valid
+      || i_commit_valid || i_written_valid;
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0][3:0][COST_W-1:0] seen_cost_r;
+  logic [SLOTS-1:0]                  lowest_ok;
 
   always_ff @(posedge i_clk) begin
     if (i_cost_valid) begin
-      seen_cost_r[arrived_r[1:0]] <= i_cost;
+      seen_cost_r[cost_tag.slot][cost_tag.index] <= i_cost;
     end
   end
 
+  // the decided candidate against every cost of its block, the earliest on a tie
   always_comb begin
-    cost_ok = 1'b1;
-    for (int index = 0; index < 4; index++) begin
-      if (3'(index) < count_r[blk_r]) begin
-        if (seen_cost_r[win_r] > seen_cost_r[index]) cost_ok = 1'b0;
-        if ((2'(index) < win_r) && (seen_cost_r[win_r] == seen_cost_r[index])) cost_ok = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      lowest_ok[s] = 1'b1;
+      for (int index = 0; index < 4; index++) begin
+        if (3'(index) < slot_count_r[s]) begin
+          if (seen_cost_r[s][best_index_r[s]] > seen_cost_r[s][index]) lowest_ok[s] = 1'b0;
+          if ((2'(index) < best_index_r[s])
+              && (seen_cost_r[s][best_index_r[s]] == seen_cost_r[s][index])) begin
+            lowest_ok[s] = 1'b0;
+          end
+        end
       end
     end
   end
 
   a_read_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_setup |-> ((reads_own & ~own) == '0) && ((reads_left & ~left) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_setup |-> ready[pick])
   else $error("block read before its neighbours committed");
 
   a_lowest_cost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_launch && !i16_r |-> cost_ok && (arrived_r == count_r[blk_r]))
-  else $error("launch of a candidate that is not the cheapest");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_load_commit |-> lowest_ok[o_load_slot] && (sent_index_r[o_load_slot] == best_index_r[o_load_slot]))
+  else $error("decision for a candidate that is not the cheapest or not the last run");
 
-  a_cost_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cost_valid |-> arrived_r < issued_r)
-  else $error("cost without a candidate");
+  a_issue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_refs8_valid |-> !issue_active_r)
+  else $error("references arrived while candidates of another block were issued");
+
+  a_refs_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_refs8_valid == ref_valid_r[2])
+  else $error("reference filter out of step");
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_setup && !i16_r |-> (count_r[blk_r] != '0) && (count_r[blk_r] <= 3'd4))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_setup && !o_setup_i16 |-> (mb_count_r[pick][mb_blk_r[pick]] != '0)
+        && (mb_count_r[pick][mb_blk_r[pick]] <= 3'd4))
   else $error("block without candidates");
+
+  a_cost_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_cost_valid == cand_valid_r[COST_DELAY-1])
+  else $error("cost without a candidate");
+
+  a_release_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_release |-> (release_entry == i_head))
+  else $error("macroblock left the intake out of order");
+
+  a_top_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_commit_valid && (i_commit_blk == 2'd3) |-> committed_r[tag_before(
+      i_commit_tag
+  )][3])
+  else $error("block 3 committed before the previous macroblock completed");
 `endif
 
 endmodule

@@ -3,21 +3,24 @@ module fv_fd_sched
   import alr_loop_pkg::*;
   import alr_fd_pkg::*;
 #(
-    parameter  int unsigned TAGS    = 4,
-    localparam int unsigned COST_FV = 4
+    // 0 for any row layout, 1 or 2 for a frame that many macroblocks wide
+    parameter  int unsigned WIDTH   = 0,
+    parameter  int unsigned FAIR    = 3,
+    parameter  int unsigned BOUND   = 160,
+    localparam int unsigned TAGS    = 4,
+    localparam int unsigned COST_FV = 3,
+    localparam int unsigned DELAY   = 9
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input logic                    i_flush,
-    input logic                    i_head_valid,
-    input logic                    i_head_i16,
-    input logic                    i_head_avail_a,
-    input logic [        3:0][2:0] i_head_cand_count,
+    input logic                    i_load,
+    input logic                    i_load_i16,
+    input logic                    i_load_avail_a,
+    input logic [        3:0][2:0] i_load_count,
     input logic                    i_slot_free,
-    input logic                    i_refs_ready,
-    input logic                    i_cost_valid,
+    input logic                    i_port_free,
     input logic [COST_FV-1:0]      i_cost,
-    input logic                    i_launch_done,
     input logic                    i_commit_valid,
     input logic [  TAG_W-1:0]      i_commit_tag,
     input logic [        1:0]      i_commit_blk,
@@ -25,80 +28,198 @@ module fv_fd_sched
     input logic [  TAG_W-1:0]      i_written_tag
 );
 
-  logic             open;
-  logic             head_release;
-  logic [TAG_W-1:0] tag;
-  logic [TAG_W-1:0] prev_tag;
-  logic [      1:0] blk;
-  logic             setup;
-  logic             cand_valid;
-  logic [      1:0] cand_index;
-  logic             launch;
-  logic [      1:0] launch_index;
-  logic             idle;
-  logic             busy;
+  // intake model, the entry handling of alr_fd_fetch
+  logic [ENTRIES-1:0]           loaded_r;
+  logic [ENTRIES-1:0]           entry_i16_r;
+  logic [ENTRIES-1:0]           entry_avail_a_r;
+  logic [ENTRIES-1:0][3:0][2:0] entry_count_r;
+  logic [ENTRY_W-1:0]           head_r;
+  logic [ENTRY_W-1:0]           tail_r;
+  logic                         load;
+  logic                         load_avail_a;
 
-  // costs are narrowed so that ties are common
+  // scheduler outputs
+  logic                         open;
+  logic [ENTRY_W-1:0]           open_entry;
+  logic [  TAG_W-1:0]           open_tag;
+  logic                         release_mb;
+  logic                         setup;
+  logic [ENTRY_W-1:0]           setup_entry;
+  logic [  TAG_W-1:0]           setup_tag;
+  logic [  TAG_W-1:0]           setup_left;
+  logic [        1:0]           setup_blk;
+  logic                         setup_i16;
+  logic [ SLOT_W-1:0]           setup_slot;
+  logic                         cand_valid;
+  logic [ SLOT_W-1:0]           cand_slot;
+  logic [        1:0]           cand_index;
+  logic                         pred_valid;
+  logic [ SLOT_W-1:0]           pred_slot;
+  logic [        1:0]           pred_index;
+  logic                         decide;
+  logic [ SLOT_W-1:0]           decide_slot;
+  logic [        1:0]           decide_index;
+  logic                         load_port;
+  logic                         load_commit;
+  logic                         load_quad;
+  logic                         load_fresh;
+  logic [ SLOT_W-1:0]           load_slot;
+  logic [        1:0]           load_index;
+  logic                         quad_launch;
+  logic [        1:0]           quad;
+  logic [ENTRY_W-1:0]           quad_entry;
+  logic [  TAG_W-1:0]           quad_tag;
+  logic                         idle;
+  logic                         busy;
+  logic                         refs8_valid;
+  logic                         refs16_ready;
+  logic                         cost_valid;
+
+  // datapath latencies: references 3 cycles after setup, 16x16 planes 5, costs 9 after issue
+  logic [              2:0]     setup8_r;
+  logic [              4:0]     setup16_r;
+  logic [        DELAY-1:0]     cand_r;
+
+  function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry);
+    return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_before(input logic [TAG_W-1:0] tag);
+    return tag - 1'b1;
+  endfunction
+
+  assign refs8_valid  = setup8_r[2];
+  assign refs16_ready = setup16_r[4];
+  assign cost_valid   = cand_r[DELAY-1];
+
   alr_fd_sched #(
-      .TAGS(TAGS)
+      .TAGS      (TAGS),
+      .COST_DELAY(DELAY)
   ) u_sched (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (i_flush),
-      .i_head_valid     (i_head_valid),
-      .i_head_i16       (i_head_i16),
-      .i_head_avail_a   (i_head_avail_a),
-      .i_head_cand_count(i_head_cand_count),
-      .i_slot_free      (i_slot_free),
-      .o_open           (open),
-      .o_head_release   (head_release),
-      .o_tag            (tag),
-      .o_prev_tag       (prev_tag),
-      .o_blk            (blk),
-      .o_setup          (setup),
-      .i_refs_ready     (i_refs_ready),
-      .o_cand_valid     (cand_valid),
-      .o_cand_index     (cand_index),
-      .i_cost_valid     (i_cost_valid),
-      .i_cost           (COST_W'(i_cost)),
-      .o_launch         (launch),
-      .o_launch_index   (launch_index),
-      .i_launch_done    (i_launch_done),
-      .i_commit_valid   (i_commit_valid),
-      .i_commit_tag     (i_commit_tag),
-      .i_commit_blk     (i_commit_blk),
-      .i_written_valid  (i_written_valid),
-      .i_written_tag    (i_written_tag),
-      .o_idle           (idle),
-      .o_busy           (busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_loaded          (loaded_r),
+      .i_head            (head_r),
+      .i_entry_i16       (entry_i16_r),
+      .i_entry_avail_a   (entry_avail_a_r),
+      .i_entry_cand_count(entry_count_r),
+      .i_slot_free       (i_slot_free),
+      .o_open            (open),
+      .o_open_entry      (open_entry),
+      .o_open_tag        (open_tag),
+      .o_release         (release_mb),
+      .o_setup           (setup),
+      .o_setup_entry     (setup_entry),
+      .o_setup_tag       (setup_tag),
+      .o_setup_left      (setup_left),
+      .o_setup_blk       (setup_blk),
+      .o_setup_i16       (setup_i16),
+      .o_setup_slot      (setup_slot),
+      .i_refs8_valid     (refs8_valid),
+      .i_refs16_ready    (refs16_ready),
+      .o_cand_valid      (cand_valid),
+      .o_cand_slot       (cand_slot),
+      .o_cand_index      (cand_index),
+      .o_pred_valid      (pred_valid),
+      .o_pred_slot       (pred_slot),
+      .o_pred_index      (pred_index),
+      .i_cost_valid      (cost_valid),
+      .i_cost            (COST_W'(i_cost)),
+      .o_decide          (decide),
+      .o_decide_slot     (decide_slot),
+      .o_decide_index    (decide_index),
+      .i_port_free       (i_port_free),
+      .o_load            (load_port),
+      .o_load_commit     (load_commit),
+      .o_load_quad       (load_quad),
+      .o_load_fresh      (load_fresh),
+      .o_load_slot       (load_slot),
+      .o_load_index      (load_index),
+      .o_quad_launch     (quad_launch),
+      .o_quad            (quad),
+      .o_quad_entry      (quad_entry),
+      .o_quad_tag        (quad_tag),
+      .i_commit_valid    (i_commit_valid),
+      .i_commit_tag      (i_commit_tag),
+      .i_commit_blk      (i_commit_blk),
+      .i_written_valid   (i_written_valid),
+      .i_written_tag     (i_written_tag),
+      .o_idle            (idle),
+      .o_busy            (busy)
   );
 
   // history kept by the checker alone
   logic                          init_r = 1'b1;
-  logic [TAG_W-1:0]              cur_r;
-  logic [TAG_W-1:0]              left_r;
-  logic                          avail_a_r;
-  logic                          i16_r;
-  logic [      3:0][        2:0] count_r;
+  logic                          clean;
+  logic [ TAGS-1:0]              tag_i16_r;
+  logic [ TAGS-1:0]              tag_avail_a_r;
+  logic [ TAGS-1:0][   3:0][2:0] tag_count_r;
   logic [ TAGS-1:0][        3:0] committed_r;
-  logic [ TAGS-1:0][        3:0] launched_r;
+  logic [ TAGS-1:0][        3:0] decided_r;
   logic [ TAGS-1:0]              pending_r;
-  logic [      2:0]              issued_r;
-  logic [      2:0]              arrived_r;
-  logic [      3:0][COST_FV-1:0] cost_r;
-  logic                          launch_out_r;
-  logic                          launch_wait_r;
-  logic [      1:0]              blk_r;
-  logic [TAG_W-1:0]              next;
+  logic [SLOTS-1:0][ TAG_W-1:0]  slot_tag_r;
+  logic [SLOTS-1:0][        1:0] slot_blk_r;
+  logic [SLOTS-1:0][        2:0] slot_count_r;
+  logic [SLOTS-1:0][        2:0] arrived_r;
+  logic [SLOTS-1:0][        1:0] sent_r;
+  logic [SLOTS-1:0][3:0][COST_FV-1:0] cost_r;
+  logic [DELAY-1:0][SLOT_W-1:0]  cand_slot_r;
+  logic [DELAY-1:0][        1:0] cand_index_r;
+  logic [      7:0]              loads_r;
+  logic [      7:0]              completes_r;
+  logic [      7:0]              opens_r;
+  logic [      7:0]              finished_r;
+  logic [      7:0]              age_r;
+  logic [      2:0]              port_wait_r;
+  logic [      2:0]              slot_wait_r;
+  logic [      2:0]              commit_wait_r;
+  logic [      2:0]              written_wait_r;
   logic                          reads_ok;
   logic                          cost_ok;
-  logic                          clean;
+  logic                          load_allowed;
 
-  assign next  = (32'(cur_r) == TAGS - 1) ? '0 : cur_r + 1'b1;
   assign clean = !i_rst_n || i_flush;
 
   always @(posedge i_clk) begin
     init_r <= 1'b0;
+  end
+
+  // intake: a frame one or two macroblocks wide loads a macroblock only after the one above
+  // (and above right) has committed its bottom line
+  always_comb begin
+    load_allowed = 1'b1;
+    load_avail_a = i_load_avail_a;
+    if (WIDTH == 1) begin
+      load_allowed = completes_r == loads_r;
+      load_avail_a = 1'b0;
+    end else if (WIDTH == 2) begin
+      load_avail_a = loads_r[0];
+      load_allowed = loads_r[0] ? (completes_r + 8'd1 >= loads_r) : (completes_r == loads_r);
+    end
+  end
+  assign load = i_load && !loaded_r[tail_r] && load_allowed;
+
+  always @(posedge i_clk) begin
+    if (clean) begin
+      loaded_r <= '0;
+      head_r   <= '0;
+      tail_r   <= '0;
+      loads_r  <= '0;
+    end else begin
+      if (load) begin
+        loaded_r[tail_r]        <= 1'b1;
+        entry_i16_r[tail_r]     <= i_load_i16;
+        entry_avail_a_r[tail_r] <= load_avail_a;
+        entry_count_r[tail_r]   <= i_load_count;
+        tail_r                  <= entry_after(tail_r);
+        loads_r                 <= loads_r + 1'b1;
+      end
+      if (release_mb) begin
+        loaded_r[head_r] <= 1'b0;
+        head_r           <= entry_after(head_r);
+      end
+    end
   end
 
   // environment
@@ -107,101 +228,156 @@ module fv_fd_sched
       assume (!i_rst_n);
     end
     for (int b = 0; b < 4; b++) begin
-      assume ((i_head_cand_count[b] != '0) && (i_head_cand_count[b] <= 3'd4));
+      assume ((i_load_count[b] != '0) && (i_load_count[b] <= 3'd4));
     end
-    if (i_cost_valid) begin
-      assume (arrived_r < issued_r);
-    end
-    if (i_launch_done) begin
-      assume (launch_wait_r);
-    end
+    // reconstruction commits the blocks of a macroblock in order
     if (i_commit_valid) begin
-      assume (launched_r[i_commit_tag][i_commit_blk] && !committed_r[i_commit_tag][i_commit_blk]);
+      assume (decided_r[i_commit_tag][i_commit_blk] && !committed_r[i_commit_tag][i_commit_blk]);
+      for (int b = 0; b < 4; b++) begin
+        if (2'(b) < i_commit_blk) assume (committed_r[i_commit_tag][b]);
+      end
     end
     if (i_written_valid) begin
       assume (pending_r[i_written_tag] && committed_r[i_written_tag][3]);
     end
+    // every wait ends within FAIR cycles
+    if (port_wait_r >= 3'(FAIR)) assume (i_port_free);
+    if (slot_wait_r >= 3'(FAIR)) assume (i_slot_free);
+    if (commit_wait_r >= 3'(FAIR)) assume (i_commit_valid);
+    if (written_wait_r >= 3'(FAIR)) assume (i_written_valid);
   end
 
   always @(posedge i_clk) begin
     if (clean) begin
-      cur_r         <= '0;
-      left_r        <= '0;
-      avail_a_r     <= 1'b0;
-      i16_r         <= 1'b0;
-      count_r       <= '0;
-      committed_r   <= '0;
-      launched_r    <= '0;
-      pending_r     <= '0;
-      issued_r      <= '0;
-      arrived_r     <= '0;
-      launch_out_r  <= 1'b0;
-      launch_wait_r <= 1'b0;
-      blk_r         <= '0;
+      setup8_r  <= '0;
+      setup16_r <= '0;
+      cand_r    <= '0;
+    end else begin
+      setup8_r  <= {setup8_r[1:0], setup && !setup_i16};
+      setup16_r <= {setup16_r[3:0], setup && setup_i16};
+      cand_r    <= {cand_r[DELAY-2:0], cand_valid};
+    end
+    cand_slot_r  <= {cand_slot_r[DELAY-2:0], cand_slot};
+    cand_index_r <= {cand_index_r[DELAY-2:0], cand_index};
+  end
+
+  always @(posedge i_clk) begin
+    if (clean) begin
+      committed_r    <= '0;
+      committed_r[0] <= 4'hf;
+      decided_r      <= '0;
+      decided_r[0]   <= 4'hf;
+      pending_r      <= '0;
+      arrived_r      <= '0;
+      completes_r    <= '0;
+      opens_r        <= '0;
+      finished_r     <= '0;
+      age_r          <= '0;
+      port_wait_r    <= '0;
+      slot_wait_r    <= '0;
+      commit_wait_r  <= '0;
+      written_wait_r <= '0;
     end else begin
       if (open) begin
-        left_r            <= cur_r;
-        cur_r             <= next;
-        avail_a_r         <= i_head_avail_a;
-        i16_r             <= i_head_i16;
-        count_r           <= i_head_cand_count;
-        committed_r[next] <= '0;
-        launched_r[next]  <= '0;
-        pending_r[next]   <= 1'b1;
-        blk_r             <= '0;
+        tag_i16_r[open_tag]     <= entry_i16_r[open_entry];
+        tag_avail_a_r[open_tag] <= entry_avail_a_r[open_entry];
+        tag_count_r[open_tag]   <= entry_count_r[open_entry];
+        committed_r[open_tag]   <= '0;
+        decided_r[open_tag]     <= '0;
+        pending_r[open_tag]     <= 1'b1;
+        opens_r                 <= opens_r + 1'b1;
       end
-      if (setup) begin
-        issued_r  <= '0;
-        arrived_r <= '0;
+      if (setup && !setup_i16) begin
+        slot_tag_r[setup_slot]   <= setup_tag;
+        slot_blk_r[setup_slot]   <= setup_blk;
+        slot_count_r[setup_slot] <= tag_count_r[setup_tag][setup_blk];
+        arrived_r[setup_slot]    <= '0;
       end
-      if (cand_valid) begin
-        issued_r <= issued_r + 1'b1;
+      if (cost_valid) begin
+        cost_r[cand_slot_r[DELAY-1]][cand_index_r[DELAY-1]] <= i_cost;
+        arrived_r[cand_slot_r[DELAY-1]] <= arrived_r[cand_slot_r[DELAY-1]] + 1'b1;
       end
-      if (i_cost_valid) begin
-        cost_r[arrived_r[1:0]] <= i_cost;
-        arrived_r              <= arrived_r + 1'b1;
+      if (load_port && !load_commit && !load_quad) begin
+        sent_r[load_slot] <= load_index;
       end
-      if (launch) begin
-        launched_r[cur_r][blk] <= 1'b1;
-        launch_wait_r          <= 1'b1;
+      if (load_port && load_commit) begin
+        decided_r[slot_tag_r[load_slot]][slot_blk_r[load_slot]] <= 1'b1;
+        if (slot_blk_r[load_slot] == 2'd3) begin
+          finished_r <= finished_r + 1'b1;
+        end
       end
-      if (i_launch_done) begin
-        launch_wait_r <= 1'b0;
+      if (load_quad) begin
+        decided_r[quad_tag][quad] <= 1'b1;
+        if (quad == 2'd3) begin
+          finished_r <= finished_r + 1'b1;
+        end
       end
       if (i_commit_valid) begin
         committed_r[i_commit_tag][i_commit_blk] <= 1'b1;
+        if (i_commit_blk == 2'd3) begin
+          completes_r <= completes_r + 1'b1;
+        end
       end
       if (i_written_valid) begin
         pending_r[i_written_tag] <= 1'b0;
       end
+
+      // bounded waits of the environment
+      port_wait_r    <= i_port_free ? '0 : port_wait_r + 1'b1;
+      slot_wait_r    <= i_slot_free ? '0 : slot_wait_r + 1'b1;
+      commit_wait_r  <= (i_commit_valid || (decided_r & ~committed_r) == '0) ? '0
+                                                                           : commit_wait_r + 1'b1;
+      written_wait_r <= (i_written_valid || !written_due()) ? '0 : written_wait_r + 1'b1;
+
+      // age of the oldest opened macroblock not yet finished
+      if ((opens_r == finished_r) || (load_port && (load_commit || load_quad)
+          && (load_quad ? (quad == 2'd3) : (slot_blk_r[load_slot] == 2'd3)))) begin
+        age_r <= '0;
+      end else if (age_r != 8'hff) begin
+        age_r <= age_r + 1'b1;
+      end
     end
   end
+
+  function automatic logic written_due();
+    for (int t = 0; t < TAGS; t++) begin
+      if (pending_r[t] && committed_r[t][3]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // what a block reads: the left macroblock's blocks 1 and 3 and the earlier blocks of its own
   always_comb begin
     logic [3:0] own;
     logic [3:0] left;
-    own  = committed_r[cur_r];
-    left = committed_r[left_r];
-    if (i16_r) begin
-      reads_ok = !avail_a_r || (left[1] && left[3]);
+    logic       avail_a;
+    own     = committed_r[setup_tag];
+    left    = committed_r[tag_before(setup_tag)];
+    avail_a = tag_avail_a_r[setup_tag];
+    if (setup_i16) begin
+      reads_ok = !avail_a || (left[1] && left[3]);
     end else begin
-      case (blk)
-        2'd0: reads_ok = !avail_a_r || left[1];
+      case (setup_blk)
+        2'd0: reads_ok = !avail_a || left[1];
         2'd1: reads_ok = own[0];
-        2'd2: reads_ok = own[0] && own[1] && (!avail_a_r || (left[1] && left[3]));
+        2'd2: reads_ok = own[0] && own[1] && (!avail_a || (left[1] && left[3]));
         default: reads_ok = own[0] && own[1] && own[2];
       endcase
     end
   end
 
-  // the launched candidate is the cheapest, the earliest on a tie, and every candidate was costed
+  // the decided candidate is the last one sent, the cheapest, the earliest on a tie, and every
+  // candidate was costed
   always_comb begin
-    cost_ok = (arrived_r == count_r[blk]) && (3'(launch_index) < count_r[blk]);
+    logic [1:0] win;
+    win     = sent_r[load_slot];
+    cost_ok = arrived_r[load_slot] == slot_count_r[load_slot];
     for (int index = 0; index < 4; index++) begin
-      if (3'(index) < count_r[blk]) begin
-        if (cost_r[launch_index] > cost_r[index]) cost_ok = 1'b0;
-        if ((2'(index) < launch_index) && (cost_r[launch_index] == cost_r[index])) cost_ok = 1'b0;
+      if (3'(index) < slot_count_r[load_slot]) begin
+        if (cost_r[load_slot][win] > cost_r[load_slot][index]) cost_ok = 1'b0;
+        if ((2'(index) < win) && (cost_r[load_slot][win] == cost_r[load_slot][index])) begin
+          cost_ok = 1'b0;
+        end
       end
     end
   end
@@ -211,17 +387,18 @@ module fv_fd_sched
       if (setup) begin
         assert (reads_ok);
       end
-      if (launch && !i16_r) begin
+      if (load_port && load_commit) begin
         assert (cost_ok);
       end
-      assert (tag == cur_r);
-      assert (!open || !pending_r[next]);
+      assert (age_r <= 8'(BOUND));
 
       // the proof is not vacuous
-      cover (launch && !i16_r && (count_r[blk] == 3'd4) && (launch_index == 2'd3));
-      cover (launch && !i16_r && (launch_index == 2'd0) && (cost_r[0] == cost_r[1]));
-      cover (setup && (blk == 2'd2) && avail_a_r && (cur_r == 2'd2));
-      cover (launch && i16_r && (blk == 2'd3));
+      cover (load_commit && (slot_count_r[load_slot] == 3'd4) && (sent_r[load_slot] == 2'd3));
+      cover (load_commit && (sent_r[load_slot] == 2'd0) && (cost_r[load_slot][0] == cost_r[load_slot][1])
+             && (slot_count_r[load_slot] >= 3'd2));
+      cover (setup && (setup_blk == 2'd2) && tag_avail_a_r[setup_tag]);
+      cover (load_quad && (quad == 2'd3));
+      cover (setup && (setup_blk == 2'd0) && !setup_i16 && (finished_r + 8'd1 < opens_r));
     end
   end
 

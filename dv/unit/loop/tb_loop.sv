@@ -533,23 +533,26 @@ module tb_loop;
       if (u_fd.cost_valid) begin
         int  index;
         int  rank;
+        int  blk;
+        int  tag;
         mb_t mb;
-        index = frames[seq_frame[u_fd.head_mb.cd.pos.frame_seq]].first;
-        index = index + int'(u_fd.head_mb.cd.pos.mb_addr);
+        tag   = int'(u_fd.slot_tag_r[u_fd.u_sched.cost_tag.slot]);
+        blk   = int'(u_fd.slot_blk_r[u_fd.u_sched.cost_tag.slot]);
+        rank  = int'(u_fd.u_sched.cost_tag.index);
+        index = frames[seq_frame[u_fd.info_r[tag].pos.frame_seq]].first;
+        index = index + int'(u_fd.info_r[tag].pos.mb_addr);
         mb    = mbs[index];
-        rank  = int'(u_fd.u_sched.arrived_r);
-        if (int'(u_fd.cost) != mb.cost[u_fd.blk][rank]) begin
+        if (int'(u_fd.cost) != mb.cost[blk][rank]) begin
           $error("%s macroblock %0d block %0d candidate %0d cost %0d, expected %0d",
-                 frames[mb.frame].name, mb.addr, u_fd.blk, rank, u_fd.cost,
-                 mb.cost[u_fd.blk][rank]);
+                 frames[mb.frame].name, mb.addr, blk, rank, u_fd.cost, mb.cost[blk][rank]);
           errors++;
         end
         costs_checked <= costs_checked + 1;
       end
       if (done_valid && done.written) written_tag <= int'(done.written_tag);
       if (u_fd.setup) begin
-        setup_cycle[u_fd.tag][u_fd.blk] <= cycle;
-        setup_i16[u_fd.tag]             <= u_fd.head_mb.cd.i16;
+        setup_cycle[u_fd.setup_tag][u_fd.setup_blk] <= cycle;
+        setup_i16[u_fd.setup_tag]                   <= u_fd.setup_i16;
       end
       if (done_valid && done.commit && !setup_i16[done.tag] && !stalls) begin
         longint latency;
@@ -692,6 +695,12 @@ module tb_loop;
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // the decision of a block always reaches reconstruction before its first run leaves the pipeline
+  a_decided_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    u_rec.out_valid_r && !u_rec.superseded |-> u_rec.decided)
+  else $error("reconstruction waited on an undecided block");
 
   // one frame from a clean state, so the timing of every frame is its own
   task automatic run_single(int f);
