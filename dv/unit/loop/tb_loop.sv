@@ -137,6 +137,11 @@ module tb_loop;
   longint                          block_total;
   int                              block_count;
   int                              block_max;
+  int                              wins              [            4];
+  int                              restarts;
+  int                              type_changes;
+  int                              abort_restarts;
+  bit                              restart_seen;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -549,6 +554,11 @@ module tb_loop;
         end
         costs_checked <= costs_checked + 1;
       end
+      if (u_fd.decide) wins[u_fd.decide_index] <= wins[u_fd.decide_index] + 1;
+      restart_seen <= u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0);
+      if (u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0)) begin
+        restarts <= restarts + 1;
+      end
       if (done_valid && done.written) written_tag <= int'(done.written_tag);
       if (u_fd.setup) begin
         setup_cycle[u_fd.setup_tag][u_fd.setup_blk] <= cycle;
@@ -590,10 +600,18 @@ module tb_loop;
         int index;
         index = frame.first + n;
         if (f == abort_frame && n == abort_mb) begin
-          repeat ($urandom_range(40, 0)) @(negedge clk);
+          int guard;
+          // abort while a restarted candidate is inside alr_rec
+          guard = 0;
+          while (!restart_seen && guard < WATCHDOG) begin
+            @(negedge clk);
+            guard++;
+          end
+          if (restart_seen) abort_restarts++;
+          repeat ($urandom_range(8, 1)) @(negedge clk);
           do_reset(abort_reset);
-          $display("%s after %0d macroblocks of %s", abort_reset ? "reset" : "flush", n,
-                   frame.name);
+          $display("%s after %0d macroblocks of %s%s", abort_reset ? "reset" : "flush", n,
+                   frame.name, guard < WATCHDOG ? ", during a restart" : "");
           stream_seq = 0;
           break;
         end
@@ -632,21 +650,29 @@ module tb_loop;
 
   initial begin
     int seed;
-    seed          = $urandom(11);
-    errors        = 0;
-    cycle         = 0;
-    last_progress = 0;
-    row_slot_next = 0;
-    infos_seen    = 0;
-    infos_total   = 0;
-    costs_checked = 0;
-    commits_seen  = 0;
-    stalls        = 1'b0;
-    jobs          = '0;
-    rst_n         = 1'b0;
-    flush         = 1'b0;
-    mb_valid      = 1'b0;
+    seed           = $urandom(11);
+    errors         = 0;
+    wins           = '{default: 0};
+    restarts       = 0;
+    abort_restarts = 0;
+    cycle          = 0;
+    last_progress  = 0;
+    row_slot_next  = 0;
+    infos_seen     = 0;
+    infos_total    = 0;
+    costs_checked  = 0;
+    commits_seen   = 0;
+    stalls         = 1'b0;
+    jobs           = '0;
+    rst_n          = 1'b0;
+    flush          = 1'b0;
+    mb_valid       = 1'b0;
     load_vectors();
+    type_changes = 0;
+    foreach (mbs[k]) begin
+      if (k > 0 && mbs[k].frame == mbs[k-1].frame && mbs[k].i16 != mbs[k-1].i16) type_changes++;
+    end
+    $display("macroblock type changes between neighbours %0d", type_changes);
     clear_models();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -691,6 +717,22 @@ module tb_loop;
     drain();
     $display("macroblocks checked %0d, candidate costs %0d, top-line commits %0d", infos_total,
              costs_checked, commits_seen);
+    $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, restarts %0d", wins[0], wins[1],
+             wins[2], wins[3], restarts);
+    for (int rank = 0; rank < 4; rank++) begin
+      if (wins[rank] == 0) begin
+        $error("no block was won by candidate %0d", rank + 1);
+        errors++;
+      end
+    end
+    if (abort_restarts != 2) begin
+      $error("%0d of the 2 aborts met a restart", abort_restarts);
+      errors++;
+    end
+    if (type_changes == 0) begin
+      $error("no frame alternates macroblock types");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
