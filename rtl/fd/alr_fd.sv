@@ -362,7 +362,8 @@ module alr_fd
       for (int x = 0; x < 8; x++) begin
         setup_src[y][x] = entry_src[setup_entry][8*32'(setup_blk[1])+y]
             [8*(8*32'(setup_blk[0])+x)+:PIX_W];
-        quad_src[y][x] = entry_src[quad_entry][8*32'(quad[1])+y][8*(8*32'(quad[0])+x)+:PIX_W];
+        quad_src[y][x] = entry_src[quad_entry][8*32'(load_index[1])+y]
+            [8*(8*32'(load_index[0])+x)+:PIX_W];
       end
     end
   end
@@ -475,7 +476,7 @@ module alr_fd
       o_blk.op                <= load_commit ? REC_COMMIT : REC_RUN;
       o_blk.final_run         <= load_quad;
       o_blk.tag               <= tag;
-      o_blk.blk               <= load_quad ? quad : slot_blk_r[load_slot];
+      o_blk.blk               <= load_quad ? load_index : slot_blk_r[load_slot];
       o_blk.i16               <= load_quad;
       o_blk.zero              <= zero_r[tag];
       o_blk.mode              <= load_quad ? I8_DC : slot_mode_r[load_slot][load_index];
@@ -577,7 +578,10 @@ module alr_fd
   else $error("transfer loaded over one not yet taken");
 
   a_quad_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) load_quad == pred16_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    pred16_valid |-> !load_quad || load_index == $past(
+      quad
+  ))
   else $error("intra 16x16 prediction out of step with its transfer");
 
   a_pred_step :

@@ -126,7 +126,10 @@ module alr_fd_sched
   whole_e                                       whole_r;
   logic                                         whole_mb_r;
   logic      [           1:0]                   quad_r;
-  logic                                         quad_flight_r;
+  logic                                         launched_all_r;
+  logic                                         quad_ready_r;
+  logic      [           1:0]                   quad_wait_r;
+  logic                                         quad_load;
 
   // choice
   logic      [       MBS-1:0]                   ready;
@@ -245,7 +248,7 @@ module alr_fd_sched
     decide_load = '0;
     run_load    = '0;
     fresh_load  = 1'b0;
-    if (i_port_free && !quad_flight_r && (whole_r != WHOLE_QUADS)) begin
+    if (i_port_free && (whole_r != WHOLE_QUADS)) begin
       if (decide_pending_r[0] && !run_pending_r[0]) begin
         decide_load[0] = 1'b1;
       end else if (decide_pending_r[1] && !run_pending_r[1]) begin
@@ -260,15 +263,17 @@ module alr_fd_sched
     end
   end
 
-  assign o_quad_launch = (whole_r == WHOLE_QUADS) && i_port_free && !quad_flight_r;
-  assign o_quad        = quad_r;
-  assign o_quad_entry  = mb_entry_r[whole_mb_r];
-  assign o_quad_tag    = mb_tag_r[whole_mb_r];
+  // a quadrant prediction waits in the predictor's output until the port takes it
+  assign quad_load = quad_ready_r && i_port_free;
+  assign o_quad_launch = (whole_r == WHOLE_QUADS) && !launched_all_r && (!quad_ready_r || quad_load);
+  assign o_quad = quad_r;
+  assign o_quad_entry = mb_entry_r[whole_mb_r];
+  assign o_quad_tag = mb_tag_r[whole_mb_r];
 
-  assign o_load        = quad_flight_r || (decide_load != '0) || (run_load != '0) || fresh_load;
-  assign o_load_quad   = quad_flight_r;
+  assign o_load = quad_load || (decide_load != '0) || (run_load != '0) || fresh_load;
+  assign o_load_quad = quad_load;
   assign o_load_commit = decide_load != '0;
-  assign o_load_fresh  = fresh_load;
+  assign o_load_fresh = fresh_load;
   always_comb begin
     if (fresh_load) begin
       o_load_slot = cand_tag_r[0].slot;
@@ -278,12 +283,12 @@ module alr_fd_sched
       o_load_slot = 1'b0;
     end
   end
-  assign o_load_index = fresh_load ? 2'd0 : best_index_r[o_load_slot];
+  assign o_load_index = quad_load ? quad_wait_r : (fresh_load ? 2'd0 : best_index_r[o_load_slot]);
 
   // a macroblock leaves the intake with its last setup, or with its last quadrant
-  assign release_entry = quad_flight_r ? mb_entry_r[whole_mb_r] : mb_entry_r[pick];
+  assign release_entry = quad_load ? mb_entry_r[whole_mb_r] : mb_entry_r[pick];
   assign o_release = (o_setup && !o_setup_i16 && (o_setup_blk == 2'd3))
-      || (quad_flight_r && (quad_r == 2'd3));
+      || (quad_load && (quad_wait_r == 2'd3));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -305,7 +310,8 @@ module alr_fd_sched
       decide_pending_r <= '0;
       whole_r          <= WHOLE_IDLE;
       quad_r           <= '0;
-      quad_flight_r    <= 1'b0;
+      launched_all_r   <= 1'b0;
+      quad_ready_r     <= 1'b0;
     end else begin
       // open
       if (o_open) begin
@@ -328,9 +334,10 @@ module alr_fd_sched
       if (o_setup) begin
         last_pick_r <= pick;
         if (o_setup_i16) begin
-          whole_r    <= WHOLE_SETUP;
-          whole_mb_r <= pick;
-          quad_r     <= '0;
+          whole_r        <= WHOLE_SETUP;
+          whole_mb_r     <= pick;
+          quad_r         <= '0;
+          launched_all_r <= 1'b0;
         end else begin
           slot_busy_r[free_slot]      <= 1'b1;
           slot_count_r[free_slot]     <= mb_count_r[pick][mb_blk_r[pick]];
@@ -389,18 +396,24 @@ module alr_fd_sched
         run_pending_r[cand_tag_r[0].slot] <= 1'b1;
       end
 
-      // intra 16x16 quadrants, each loaded the cycle after its launch
+      // intra 16x16 quadrants, one launched per cycle while the port keeps up
       if ((whole_r == WHOLE_SETUP) && i_refs16_ready) begin
         whole_r <= WHOLE_QUADS;
       end
-      quad_flight_r <= o_quad_launch;
-      if (quad_flight_r) begin
-        quad_r <= quad_r + 1'b1;
+      if (o_quad_launch) begin
+        quad_r       <= quad_r + 1'b1;
+        quad_ready_r <= 1'b1;
+        quad_wait_r  <= quad_r;
         if (quad_r == 2'd3) begin
-          whole_r                <= WHOLE_IDLE;
-          mb_valid_r[whole_mb_r] <= 1'b0;
-          old_r                  <= !whole_mb_r;
+          launched_all_r <= 1'b1;
         end
+      end else if (quad_load) begin
+        quad_ready_r <= 1'b0;
+      end
+      if (quad_load && (quad_wait_r == 2'd3)) begin
+        whole_r                <= WHOLE_IDLE;
+        mb_valid_r[whole_mb_r] <= 1'b0;
+        old_r                  <= !whole_mb_r;
       end
 
       // commits and written macroblocks
@@ -453,12 +466,12 @@ module alr_fd_sched
 
   assign o_idle = (mb_valid_r == '0) && (slot_busy_r == '0) && (pending_r == '0)
       && (whole_r == WHOLE_IDLE) && (ref_valid_r == '0) && !issue_active_r
-      && (cand_valid_r == '0) && !quad_flight_r;
+      && (cand_valid_r == '0) && !quad_ready_r;
 
   // quiet while open macroblocks only wait on commits, a free slot or a written report
   assign o_busy = o_open || o_setup || (ref_valid_r != '0) || issue_active_r
       || (cand_valid_r != '0) || (run_pending_r != '0) || (decide_pending_r != '0)
-      || (whole_r != WHOLE_IDLE) || quad_flight_r || i_cost_valid || i_refs8_valid
+      || (whole_r != WHOLE_IDLE) || quad_ready_r || i_cost_valid || i_refs8_valid
       || i_commit_valid || i_written_valid;
 
 `ifndef SYNTHESIS

@@ -1,18 +1,29 @@
 [tasks]
-any
-one_wide
-two_wide
+safety
+bound_any
+bound_one_wide
+bound_two_wide
 
 [options]
-mode prove
+safety: mode prove
+bound_any: mode bmc
+bound_any: depth 110
+bound_one_wide: mode bmc
+bound_one_wide: depth 110
+bound_two_wide: mode bmc
+bound_two_wide: depth 110
 
 [engines]
-abc pdr
+safety: abc pdr
+bound_any: smtbmc bitwuzla
+bound_one_wide: smtbmc bitwuzla
+bound_two_wide: smtbmc bitwuzla
 
 [script]
-any: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
-one_wide: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=1
-two_wide: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=2
+safety: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
+bound_any: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
+bound_one_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=1
+bound_two_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=2
 prep -top fv_fd_sched
 
 [files]

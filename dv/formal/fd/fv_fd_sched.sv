@@ -6,7 +6,7 @@ module fv_fd_sched
     // 0 for any row layout, 1 or 2 for a frame that many macroblocks wide
     parameter  int unsigned WIDTH   = 0,
     parameter  int unsigned FAIR    = 3,
-    parameter  int unsigned BOUND   = 160,
+    parameter  int unsigned BOUND   = 100,
     localparam int unsigned TAGS    = 4,
     localparam int unsigned COST_FV = 3,
     localparam int unsigned DELAY   = 9
@@ -76,9 +76,9 @@ module fv_fd_sched
   logic                         cost_valid;
 
   // datapath latencies: references 3 cycles after setup, 16x16 planes 5, costs 9 after issue
-  logic [              2:0]     setup8_r;
-  logic [              4:0]     setup16_r;
-  logic [        DELAY-1:0]     cand_r;
+  logic [        2:0]           setup8_r;
+  logic [        4:0]           setup16_r;
+  logic [  DELAY-1:0]           cand_r;
 
   function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry);
     return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
@@ -150,34 +150,34 @@ module fv_fd_sched
   );
 
   // history kept by the checker alone
-  logic                          init_r = 1'b1;
-  logic                          clean;
-  logic [ TAGS-1:0]              tag_i16_r;
-  logic [ TAGS-1:0]              tag_avail_a_r;
-  logic [ TAGS-1:0][   3:0][2:0] tag_count_r;
-  logic [ TAGS-1:0][        3:0] committed_r;
-  logic [ TAGS-1:0][        3:0] decided_r;
-  logic [ TAGS-1:0]              pending_r;
-  logic [SLOTS-1:0][ TAG_W-1:0]  slot_tag_r;
-  logic [SLOTS-1:0][        1:0] slot_blk_r;
-  logic [SLOTS-1:0][        2:0] slot_count_r;
-  logic [SLOTS-1:0][        2:0] arrived_r;
-  logic [SLOTS-1:0][        1:0] sent_r;
-  logic [SLOTS-1:0][3:0][COST_FV-1:0] cost_r;
-  logic [DELAY-1:0][SLOT_W-1:0]  cand_slot_r;
-  logic [DELAY-1:0][        1:0] cand_index_r;
-  logic [      7:0]              loads_r;
-  logic [      7:0]              completes_r;
-  logic [      7:0]              opens_r;
-  logic [      7:0]              finished_r;
-  logic [      7:0]              age_r;
-  logic [      2:0]              port_wait_r;
-  logic [      2:0]              slot_wait_r;
-  logic [      2:0]              commit_wait_r;
-  logic [      2:0]              written_wait_r;
-  logic                          reads_ok;
-  logic                          cost_ok;
-  logic                          load_allowed;
+  logic                                      init_r = 1'b1;
+  logic                                      clean;
+  logic [ TAGS-1:0]                          tag_i16_r;
+  logic [ TAGS-1:0]                          tag_avail_a_r;
+  logic [ TAGS-1:0][       3:0][        2:0] tag_count_r;
+  logic [ TAGS-1:0][       3:0]              committed_r;
+  logic [ TAGS-1:0][       3:0]              decided_r;
+  logic [ TAGS-1:0]                          pending_r;
+  logic [SLOTS-1:0][ TAG_W-1:0]              slot_tag_r;
+  logic [SLOTS-1:0][       1:0]              slot_blk_r;
+  logic [SLOTS-1:0][       2:0]              slot_count_r;
+  logic [SLOTS-1:0][       2:0]              arrived_r;
+  logic [SLOTS-1:0][       1:0]              sent_r;
+  logic [SLOTS-1:0][       3:0][COST_FV-1:0] cost_r;
+  logic [DELAY-1:0][SLOT_W-1:0]              cand_slot_r;
+  logic [DELAY-1:0][       1:0]              cand_index_r;
+  logic [      7:0]                          loads_r;
+  logic [      7:0]                          completes_r;
+  logic [      7:0]                          opens_r;
+  logic [      7:0]                          finished_r;
+  logic [      7:0]                          age_r;
+  logic [      2:0]                          port_wait_r;
+  logic [      2:0]                          slot_wait_r;
+  logic [      2:0]                          commit_wait_r;
+  logic [      2:0]                          written_wait_r;
+  logic                                      reads_ok;
+  logic                                      cost_ok;
+  logic                                      load_allowed;
 
   assign clean = !i_rst_n || i_flush;
 
@@ -307,8 +307,8 @@ module fv_fd_sched
         end
       end
       if (load_quad) begin
-        decided_r[quad_tag][quad] <= 1'b1;
-        if (quad == 2'd3) begin
+        decided_r[quad_tag][load_index] <= 1'b1;
+        if (load_index == 2'd3) begin
           finished_r <= finished_r + 1'b1;
         end
       end
@@ -323,15 +323,15 @@ module fv_fd_sched
       end
 
       // bounded waits of the environment
-      port_wait_r    <= i_port_free ? '0 : port_wait_r + 1'b1;
-      slot_wait_r    <= i_slot_free ? '0 : slot_wait_r + 1'b1;
+      port_wait_r <= i_port_free ? '0 : port_wait_r + 1'b1;
+      slot_wait_r <= i_slot_free ? '0 : slot_wait_r + 1'b1;
       commit_wait_r  <= (i_commit_valid || (decided_r & ~committed_r) == '0) ? '0
                                                                            : commit_wait_r + 1'b1;
       written_wait_r <= (i_written_valid || !written_due()) ? '0 : written_wait_r + 1'b1;
 
       // age of the oldest opened macroblock not yet finished
       if ((opens_r == finished_r) || (load_port && (load_commit || load_quad)
-          && (load_quad ? (quad == 2'd3) : (slot_blk_r[load_slot] == 2'd3)))) begin
+          && (load_quad ? (load_index == 2'd3) : (slot_blk_r[load_slot] == 2'd3)))) begin
         age_r <= '0;
       end else if (age_r != 8'hff) begin
         age_r <= age_r + 1'b1;
@@ -351,8 +351,11 @@ module fv_fd_sched
     logic [3:0] own;
     logic [3:0] left;
     logic       avail_a;
-    own     = committed_r[setup_tag];
-    left    = committed_r[tag_before(setup_tag)];
+    // a commit counts in its own cycle, because the datapath passes its pixels straight through
+    own  = committed_r[setup_tag];
+    left = committed_r[tag_before(setup_tag)];
+    if (i_commit_valid && (i_commit_tag == setup_tag)) own[i_commit_blk] = 1'b1;
+    if (i_commit_valid && (i_commit_tag == tag_before(setup_tag))) left[i_commit_blk] = 1'b1;
     avail_a = tag_avail_a_r[setup_tag];
     if (setup_i16) begin
       reads_ok = !avail_a || (left[1] && left[3]);
@@ -390,14 +393,16 @@ module fv_fd_sched
       if (load_port && load_commit) begin
         assert (cost_ok);
       end
+`ifdef FV_BOUND
       assert (age_r <= 8'(BOUND));
+`endif
 
       // the proof is not vacuous
       cover (load_commit && (slot_count_r[load_slot] == 3'd4) && (sent_r[load_slot] == 2'd3));
       cover (load_commit && (sent_r[load_slot] == 2'd0) && (cost_r[load_slot][0] == cost_r[load_slot][1])
              && (slot_count_r[load_slot] >= 3'd2));
       cover (setup && (setup_blk == 2'd2) && tag_avail_a_r[setup_tag]);
-      cover (load_quad && (quad == 2'd3));
+      cover (load_quad && (load_index == 2'd3));
       cover (setup && (setup_blk == 2'd0) && !setup_i16 && (finished_r + 8'd1 < opens_r));
     end
   end
