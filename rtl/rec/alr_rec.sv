@@ -114,6 +114,7 @@ module alr_rec
   i16_state_e                                                                 i16_state_r;
   i16_state_e                                                                 i16_state_nxt;
   logic       [                1:0]                                           i16_count_r;
+  logic       [                1:0]                                           inject_quad_r;
   logic       [                3:0]                                           stored_r;
   meta_t                                                                      i16_meta_r;
   logic       [                3:0][            7:0][         7:0][MAG_W-1:0] store_mag_r;
@@ -137,6 +138,7 @@ module alr_rec
   logic                                                                       decided;
   logic                                                                       writer_ok;
   logic                                                                       nbr_ok;
+  logic                                                                       out_last;
   logic                                                                       can_commit;
   logic                                                                       out_leave;
   logic                                                                       commit;
@@ -155,7 +157,9 @@ module alr_rec
   // top-line writer
   logic                                                                       nbr_valid_r;
   pix8_t      [           TAGS-1:0]                                           low_half_r;
+  pix8_t      [           TAGS-1:0]                                           high_half_r;
   logic       [           TAGS-1:0][  I8_MODE_W-1:0]                          mode2_r;
+  logic       [           TAGS-1:0][  I8_MODE_W-1:0]                          mode3_r;
 
   logic                                                                       done_valid_r;
   rec_done_t                                                                  done_r;
@@ -203,21 +207,21 @@ module alr_rec
 
   always_comb begin
     inject_meta           = i16_meta_r;
-    inject_meta.blk       = i16_count_r;
+    inject_meta.blk       = inject_quad_r;
     inject_meta.pass2     = 1'b1;
     inject_meta.final_run = 1'b1;
     for (int sub = 0; sub < 4; sub++) begin
       int unsigned raster;
-      raster                    = ZIGZAG4[{i16_count_r, 2'(sub)}];
+      raster                    = ZIGZAG4[{inject_quad_r, 2'(sub)}];
       inject_meta.dc_level[sub] = dc_level[raster/4][raster%4];
     end
     for (int sub_y = 0; sub_y < 2; sub_y++) begin
       for (int sub_x = 0; sub_x < 2; sub_x++) begin
         inject_meta.dcy[sub_y][sub_x] =
-            dc_dcy[2*32'(i16_count_r[1])+sub_y][2*32'(i16_count_r[0])+sub_x];
+            dc_dcy[2*32'(inject_quad_r[1])+sub_y][2*32'(inject_quad_r[0])+sub_x];
       end
     end
-    inject_meta.id = latest_id_r[i16_meta_r.tag][i16_count_r];
+    inject_meta.id = latest_id_r[i16_meta_r.tag][inject_quad_r];
   end
 
   always_ff @(posedge i_clk) begin
@@ -237,7 +241,7 @@ module alr_rec
         if (stage == 0) begin
           pred_r[stage] <= i_blk.pred;
         end else if ((stage == DEQ_LAST - 1) && injecting) begin
-          pred_r[stage] <= store_pred_r[i16_count_r];
+          pred_r[stage] <= store_pred_r[inject_quad_r];
         end else begin
           pred_r[stage] <= pred_r[stage-1];
         end
@@ -283,8 +287,8 @@ module alr_rec
       .o_neg  (quant_neg)
   );
 
-  assign deq_mag_in = injecting ? store_mag_r[i16_count_r] : quant_mag;
-  assign deq_neg_in = injecting ? store_neg_r[i16_count_r] : quant_neg;
+  assign deq_mag_in = injecting ? store_mag_r[inject_quad_r] : quant_mag;
+  assign deq_neg_in = injecting ? store_neg_r[inject_quad_r] : quant_neg;
 
   alr_rec_dequant u_dequant (
       .i_clk  (i_clk),
@@ -370,11 +374,12 @@ module alr_rec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      i16_state_r <= I16_IDLE;
-      i16_count_r <= '0;
-      stored_r    <= '0;
-      dc_start_r  <= 1'b0;
-      dc_ready_r  <= 1'b0;
+      i16_state_r   <= I16_IDLE;
+      i16_count_r   <= '0;
+      inject_quad_r <= '0;
+      stored_r      <= '0;
+      dc_start_r    <= 1'b0;
+      dc_ready_r    <= 1'b0;
     end else begin
       i16_state_r <= i16_state_nxt;
       dc_start_r  <= 1'b0;
@@ -382,10 +387,12 @@ module alr_rec
         i16_count_r <= i16_count_r + 1'b1;
       end
       if ((i16_state_r == I16_WAIT_DC) && (i16_state_nxt == I16_INJECT)) begin
-        i16_count_r <= '0;
+        i16_count_r   <= '0;
+        inject_quad_r <= QUAD_ORDER[0];
       end
       if (inject) begin
-        i16_count_r <= i16_count_r + 1'b1;
+        i16_count_r   <= i16_count_r + 1'b1;
+        inject_quad_r <= QUAD_ORDER[i16_count_r+1'b1];
       end
       if (adv && to_store) begin
         stored_r[meta_r[QUANT_LAST].blk] <= 1'b1;
@@ -439,7 +446,8 @@ module alr_rec
   assign superseded = (latest_id_r[out_meta_r.tag][out_meta_r.blk] != out_meta_r.id);
   assign decided    = out_meta_r.final_run || decided_r[out_meta_r.tag][out_meta_r.blk];
   assign writer_ok  = !wr_active_r || (wr_count_r == 3'd7);
-  assign nbr_ok     = (out_meta_r.blk != 2'd3) || !nbr_valid_r;
+  assign out_last   = out_meta_r.blk == (out_meta_r.i16 ? 2'd2 : 2'd3);
+  assign nbr_ok     = !out_last || !nbr_valid_r;
   assign can_commit = decided && !superseded && writer_ok && nbr_ok;
   assign commit     = out_valid_r && can_commit;
   assign out_leave  = out_valid_r && (superseded || can_commit);
@@ -529,7 +537,7 @@ module alr_rec
       wr_slot_r  <= out_meta_r.slot;
       wr_blk_r   <= out_meta_r.blk;
       wr_tag_r   <= out_meta_r.tag;
-      wr_last_r  <= (out_meta_r.blk == 2'd3);
+      wr_last_r  <= out_last;
     end
   end
 
@@ -542,7 +550,7 @@ module alr_rec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       nbr_valid_r <= 1'b0;
-    end else if (commit && (out_meta_r.blk == 2'd3)) begin
+    end else if (commit && out_last) begin
       nbr_valid_r <= 1'b1;
     end else if (i_nbr_wr_ready) begin
       nbr_valid_r <= 1'b0;
@@ -555,11 +563,21 @@ module alr_rec
       mode2_r[out_meta_r.tag]    <= out_meta_r.mode;
     end
     if (commit && (out_meta_r.blk == 2'd3)) begin
-      o_nbr_wr_req          <= out_meta_r.nbr;
-      o_nbr_wr_data         <= {out_bottom_r, low_half_r[out_meta_r.tag]};
-      o_nbr_wr_syntax.i8x8  <= !out_meta_r.i16;
-      o_nbr_wr_syntax.mode2 <= mode2_r[out_meta_r.tag];
-      o_nbr_wr_syntax.mode3 <= out_meta_r.mode;
+      high_half_r[out_meta_r.tag] <= out_bottom_r;
+      mode3_r[out_meta_r.tag]     <= out_meta_r.mode;
+    end
+    if (commit && out_last) begin
+      o_nbr_wr_req         <= out_meta_r.nbr;
+      o_nbr_wr_syntax.i8x8 <= !out_meta_r.i16;
+      if (out_meta_r.i16) begin
+        o_nbr_wr_data         <= {high_half_r[out_meta_r.tag], out_bottom_r};
+        o_nbr_wr_syntax.mode2 <= out_meta_r.mode;
+        o_nbr_wr_syntax.mode3 <= mode3_r[out_meta_r.tag];
+      end else begin
+        o_nbr_wr_data         <= {out_bottom_r, low_half_r[out_meta_r.tag]};
+        o_nbr_wr_syntax.mode2 <= mode2_r[out_meta_r.tag];
+        o_nbr_wr_syntax.mode3 <= out_meta_r.mode;
+      end
     end
   end
 

@@ -109,4 +109,7 @@ package alr_rec_pkg;
     return 5;
   endfunction
 
+  // second-pass order of the Intra 16x16 quadrants, the right column first
+  localparam logic [1:0] QUAD_ORDER[4] = '{2'd1, 2'd3, 2'd0, 2'd2};
+
 endpackage

@@ -6,18 +6,15 @@ bound_two_wide
 
 [options]
 safety: mode prove
-bound_any: mode bmc
-bound_any: depth 110
-bound_one_wide: mode bmc
-bound_one_wide: depth 110
-bound_two_wide: mode bmc
-bound_two_wide: depth 110
+bound_any: mode prove
+bound_one_wide: mode prove
+bound_two_wide: mode prove
 
 [engines]
 safety: abc pdr
-bound_any: smtbmc bitwuzla
-bound_one_wide: smtbmc bitwuzla
-bound_two_wide: smtbmc bitwuzla
+bound_any: abc pdr
+bound_one_wide: abc pdr
+bound_two_wide: abc pdr
 
 [script]
 safety: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0

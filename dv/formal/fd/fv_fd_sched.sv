@@ -84,6 +84,16 @@ module fv_fd_sched
     return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
   endfunction
 
+  // position of an Intra 16x16 quadrant in its commit order, the right column first
+  function automatic logic [1:0] order16(input logic [1:0] quad);
+    case (quad)
+      2'd1: return 2'd0;
+      2'd3: return 2'd1;
+      2'd0: return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
   function automatic logic [TAG_W-1:0] tag_before(input logic [TAG_W-1:0] tag);
     return tag - 1'b1;
   endfunction
@@ -234,7 +244,11 @@ module fv_fd_sched
     if (i_commit_valid) begin
       assume (decided_r[i_commit_tag][i_commit_blk] && !committed_r[i_commit_tag][i_commit_blk]);
       for (int b = 0; b < 4; b++) begin
-        if (2'(b) < i_commit_blk) assume (committed_r[i_commit_tag][b]);
+        if (tag_i16_r[i_commit_tag]) begin
+          if (order16(2'(b)) < order16(i_commit_blk)) assume (committed_r[i_commit_tag][b]);
+        end else begin
+          if (2'(b) < i_commit_blk) assume (committed_r[i_commit_tag][b]);
+        end
       end
     end
     if (i_written_valid) begin
@@ -387,14 +401,15 @@ module fv_fd_sched
 
   always @(posedge i_clk) begin
     if (!init_r && !clean) begin
+`ifdef FV_BOUND
+      assert (age_r <= 8'(BOUND));
+`else
       if (setup) begin
         assert (reads_ok);
       end
       if (load_port && load_commit) begin
         assert (cost_ok);
       end
-`ifdef FV_BOUND
-      assert (age_r <= 8'(BOUND));
 `endif
 
       // the proof is not vacuous
