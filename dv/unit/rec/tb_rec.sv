@@ -200,6 +200,18 @@ module tb_rec;
   endfunction
 
   function automatic void expect_mb(mb_t mb);
+    // an Intra 16x16 macroblock commits its right column first
+    if (mb.i16) begin
+      commit_t ordered[$];
+      foreach (alr_rec_pkg::QUAD_ORDER[k]) begin
+        foreach (mb.commits[index]) begin
+          if (mb.commits[index].blk == int'(alr_rec_pkg::QUAD_ORDER[k])) begin
+            ordered.push_back(mb.commits[index]);
+          end
+        end
+      end
+      mb.commits = ordered;
+    end
     foreach (mb.commits[index]) begin
       expect_commit.push_back(mb.commits[index]);
       expect_commit_tag.push_back(mb.tag);
