@@ -131,6 +131,14 @@ module tb_loop;
   longint                          fd_enabled;
   longint                          rec_enabled;
   longint                          last_commit_cycle;
+  longint                          info_first;
+  longint                          info_last;
+  int                              info_frame;
+  int                              info_max;
+  longint                          fd_at_first;
+  longint                          rec_at_first;
+  longint                          fd_at_last;
+  longint                          rec_at_last;
   int                              loop_max;
   longint                          setup_cycle       [            4] [ 4];
   bit                              setup_i16         [            4];
@@ -519,6 +527,19 @@ module tb_loop;
             errors++;
           end
         end
+        if (!stalls) begin
+          if (info_frame == 0) begin
+            info_first   <= cycle;
+            fd_at_first  <= fd_enabled;
+            rec_at_first <= rec_enabled;
+          end else if (int'(cycle - info_last) > info_max) begin
+            info_max <= int'(cycle - info_last);
+          end
+          info_last   <= cycle;
+          fd_at_last  <= fd_enabled;
+          rec_at_last <= rec_enabled;
+          info_frame  <= info_frame + 1;
+        end
         slot_free[info_slot]    <= 1'b0;
         slot_written[info_slot] <= '0;
         slot_hold[info_slot]    <= stalls ? $urandom_range(60, 1) : 1;
@@ -678,7 +699,8 @@ module tb_loop;
     rst_n = 1'b1;
 
     // timing pass without stalls, per macroblock figures
-    $display("frame            qp  mbs  cycles  max  fd on   rec on");
+    $display(
+        "frame            qp  mbs  cycles  max  fd on   rec on  loop avg  loop max  fd/mb  rec/mb");
     fd_enabled        = 0;
     rec_enabled       = 0;
     last_commit_cycle = 0;
@@ -689,20 +711,26 @@ module tb_loop;
       longint start;
       longint fd_start;
       longint rec_start;
-      start     = cycle;
-      fd_start  = fd_enabled;
-      rec_start = rec_enabled;
-      loop_max  = 0;
+      start      = cycle;
+      fd_start   = fd_enabled;
+      rec_start  = rec_enabled;
+      loop_max   = 0;
+      info_frame = 0;
+      info_max   = 0;
       run_single(f);
       drain();
       if (releases_seen != frames[f].height_mbs) begin
         $error("%s released %0d rows of %0d", frames[f].name, releases_seen, frames[f].height_mbs);
         errors++;
       end
-      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f", frames[f].name, frames[f].qp,
-               frames[f].count, real'(cycle - start) / frames[f].count, loop_max,
+      // loop time as the throughput report counts it: between records, first one excluded
+      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f  %8.1f  %8d  %5.1f  %6.1f", frames[f].name,
+               frames[f].qp, frames[f].count, real'(cycle - start) / frames[f].count, loop_max,
                real'(fd_enabled - fd_start) / frames[f].count,
-               real'(rec_enabled - rec_start) / frames[f].count);
+               real'(rec_enabled - rec_start) / frames[f].count,
+               real'(info_last - info_first) / (info_frame - 1), info_max,
+               real'(fd_at_last - fd_at_first) / (info_frame - 1),
+               real'(rec_at_last - rec_at_first) / (info_frame - 1));
     end
     $display("intra 8x8 block from setup to commit: average %0.1f, max %0d cycles",
              real'(block_total) / block_count, block_max);
