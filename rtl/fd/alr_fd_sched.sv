@@ -475,8 +475,33 @@ module alr_fd_sched
       || i_commit_valid || i_written_valid;
 
 `ifndef SYNTHESIS
+  localparam int unsigned DECIDE_LIMIT = 24;
+
   logic [SLOTS-1:0][3:0][COST_W-1:0] seen_cost_r;
-  logic [SLOTS-1:0]                  lowest_ok;
+  logic [SLOTS-1:0][5:0]             slot_age_r;
+
+  // cycles a block holds its slot while the port could take a transfer
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (o_setup && !o_setup_i16 && (free_slot == SLOT_W'(s))) begin
+        slot_age_r[s] <= '0;
+      end else if (slot_busy_r[s] && i_port_free && (slot_age_r[s] != '1)) begin
+        slot_age_r[s] <= slot_age_r[s] + 1'b1;
+      end
+    end
+  end
+
+  a_decide_bound_0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    slot_busy_r[0] |-> slot_age_r[0] <= 6'(DECIDE_LIMIT))
+  else $error("slot 0 held past its decision bound");
+
+  a_decide_bound_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    slot_busy_r[1] |-> slot_age_r[1] <= 6'(DECIDE_LIMIT))
+  else $error("slot 1 held past its decision bound");
+
+  logic [SLOTS-1:0] lowest_ok;
 
   always_ff @(posedge i_clk) begin
     if (i_cost_valid) begin

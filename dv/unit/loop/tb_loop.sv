@@ -734,6 +734,7 @@ module tb_loop;
     end
     $display("intra 8x8 block from setup to commit: average %0.1f, max %0d cycles",
              real'(block_total) / block_count, block_max);
+    $display("macroblock from open to its last coefficient word: max %0d cycles", progress_max);
 
     // every frame in one stream, with stalls, a flush and a reset in mid-macroblock
     stalls = 1'b1;
@@ -765,6 +766,62 @@ module tb_loop;
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // scoreboard of the testbench: blocks reported committed, and when each tag opened
+  bit     [3:0] seen_commit      [4];
+  bit           seen_avail_a     [4];
+  longint       opened_at        [4];
+  longint       progress_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      foreach (seen_commit[t]) seen_commit[t] = '0;
+      seen_commit[0] = 4'hf;
+    end else begin
+      if (u_fd.open) begin
+        seen_commit[u_fd.open_tag]  = '0;
+        seen_avail_a[u_fd.open_tag] = u_fd.entry_mb[u_fd.open_entry].cd.pos.avail_a;
+        opened_at[u_fd.open_tag]    = cycle;
+      end
+      if (done_valid && done.commit) seen_commit[done.tag][done.blk] = 1'b1;
+      if (done_valid && done.written && !stalls
+          && cycle - opened_at[done.written_tag] > progress_max) begin
+        progress_max = cycle - opened_at[done.written_tag];
+      end
+    end
+  end
+
+  // a commit report counts in its own cycle, since its pixels are passed straight through
+  function automatic bit setup_reads_committed();
+    bit [3:0] own;
+    bit [3:0] left;
+    bit       avail_a;
+    own     = seen_commit[u_fd.setup_tag];
+    left    = seen_commit[u_fd.setup_left];
+    avail_a = seen_avail_a[u_fd.setup_tag];
+    if (done_valid && done.commit && done.tag == u_fd.setup_tag) own[done.blk] = 1'b1;
+    if (done_valid && done.commit && done.tag == u_fd.setup_left) left[done.blk] = 1'b1;
+    if (u_fd.setup_i16) return !avail_a || (left[1] && left[3]);
+    case (u_fd.setup_blk)
+      2'd0: return !avail_a || left[1];
+      2'd1: return own[0];
+      2'd2: return own[0] && own[1] && (!avail_a || (left[1] && left[3]));
+      default: return own[0] && own[1] && own[2];
+    endcase
+  endfunction
+
+  a_loop_read_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    u_fd.setup |-> setup_reads_committed())
+  else $error("block set up before the blocks it reads were reported committed");
+
+  // without stalls every opened macroblock leaves the loop within LOOP_BOUND cycles
+  localparam int unsigned LOOP_BOUND = 400;
+
+  a_loop_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    done_valid && done.written && !stalls |-> cycle - opened_at[done.written_tag] <= LOOP_BOUND)
+  else $error("macroblock took more than %0d cycles from open to its last word", LOOP_BOUND);
 
   // the decision of a block always reaches reconstruction before its first run leaves the pipeline
   a_decided_in_time :
