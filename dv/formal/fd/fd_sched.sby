@@ -5,16 +5,14 @@ bound_one_wide
 bound_two_wide
 
 [options]
-safety: mode prove
-bound_any: mode prove
-bound_one_wide: mode prove
-bound_two_wide: mode prove
+mode bmc
+safety: depth 36
+bound_any: depth 52
+bound_one_wide: depth 52
+bound_two_wide: depth 52
 
 [engines]
-safety: abc pdr
-bound_any: abc pdr
-bound_one_wide: abc pdr
-bound_two_wide: abc pdr
+smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0

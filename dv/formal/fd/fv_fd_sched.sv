@@ -5,8 +5,10 @@ module fv_fd_sched
 #(
     // 0 for any row layout, 1 or 2 for a frame that many macroblocks wide
     parameter  int unsigned WIDTH   = 0,
-    parameter  int unsigned FAIR    = 3,
+    parameter  int unsigned FAIR    = 2,
     parameter  int unsigned BOUND   = 100,
+    parameter  int unsigned DECIDE  = 36,
+    parameter  int unsigned START   = 42,
     localparam int unsigned TAGS    = 4,
     localparam int unsigned COST_FV = 3,
     localparam int unsigned DELAY   = 9
@@ -181,6 +183,13 @@ module fv_fd_sched
   logic [      7:0]                          opens_r;
   logic [      7:0]                          finished_r;
   logic [      7:0]                          age_r;
+  logic [SLOTS-1:0]                          held_r;
+  logic [SLOTS-1:0][       5:0]              decide_age_r;
+  logic [      7:0]                          set_mbs_r;
+  logic [      1:0]                          next_blk_r;
+  logic [      5:0]                          start_wait_r;
+  logic [TAG_W-1:0]                          oldest_tag;
+  logic                                      oldest_due;
   logic [      2:0]                          port_wait_r;
   logic [      2:0]                          slot_wait_r;
   logic [      2:0]                          commit_wait_r;
@@ -287,6 +296,10 @@ module fv_fd_sched
       opens_r        <= '0;
       finished_r     <= '0;
       age_r          <= '0;
+      held_r         <= '0;
+      set_mbs_r      <= '0;
+      next_blk_r     <= '0;
+      start_wait_r   <= '0;
       port_wait_r    <= '0;
       slot_wait_r    <= '0;
       commit_wait_r  <= '0;
@@ -343,6 +356,33 @@ module fv_fd_sched
                                                                            : commit_wait_r + 1'b1;
       written_wait_r <= (i_written_valid || !written_due()) ? '0 : written_wait_r + 1'b1;
 
+      // every block set up is decided within DECIDE cycles
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (setup && !setup_i16 && (setup_slot == SLOT_W'(slot))) begin
+          held_r[slot]       <= 1'b1;
+          decide_age_r[slot] <= '0;
+        end else if (load_port && load_commit && (load_slot == SLOT_W'(slot))) begin
+          held_r[slot] <= 1'b0;
+        end else if (held_r[slot] && (decide_age_r[slot] != 6'h3f)) begin
+          decide_age_r[slot] <= decide_age_r[slot] + 1'b1;
+        end
+      end
+
+      // the next block of the oldest open macroblock starts within START cycles of being due
+      if (setup && (setup_tag == oldest_tag) && (opens_r != set_mbs_r)) begin
+        start_wait_r <= '0;
+        if (setup_i16 || (setup_blk == 2'd3)) begin
+          set_mbs_r  <= set_mbs_r + 1'b1;
+          next_blk_r <= '0;
+        end else begin
+          next_blk_r <= next_blk_r + 1'b1;
+        end
+      end else if (oldest_due && (start_wait_r != 6'h3f)) begin
+        start_wait_r <= start_wait_r + 1'b1;
+      end else if (!oldest_due) begin
+        start_wait_r <= '0;
+      end
+
       // age of the oldest opened macroblock not yet finished
       if ((opens_r == finished_r) || (load_port && (load_commit || load_quad)
           && (load_quad ? (load_index == 2'd3) : (slot_blk_r[load_slot] == 2'd3)))) begin
@@ -351,6 +391,29 @@ module fv_fd_sched
         age_r <= age_r + 1'b1;
       end
     end
+  end
+
+  // the oldest open macroblock's next block with everything it reads committed
+  assign oldest_tag = TAG_W'(set_mbs_r) + TAG_W'(1);
+
+  always_comb begin
+    logic [3:0] own;
+    logic [3:0] left;
+    logic       avail_a;
+    own     = committed_r[oldest_tag];
+    left    = committed_r[tag_before(oldest_tag)];
+    avail_a = tag_avail_a_r[oldest_tag];
+    if (tag_i16_r[oldest_tag]) begin
+      oldest_due = left[3];
+    end else begin
+      case (next_blk_r)
+        2'd0: oldest_due = !avail_a || left[1];
+        2'd1: oldest_due = own[0];
+        2'd2: oldest_due = own[0] && own[1] && (!avail_a || (left[1] && left[3]));
+        default: oldest_due = own[0] && own[1] && own[2] && left[3];
+      endcase
+    end
+    oldest_due = oldest_due && (opens_r != set_mbs_r);
   end
 
   function automatic logic written_due();
@@ -401,8 +464,12 @@ module fv_fd_sched
 
   always @(posedge i_clk) begin
     if (!init_r && !clean) begin
-`ifdef FV_BOUND
+`ifdef FV_MB_BOUND
       assert (age_r <= 8'(BOUND));
+`elsif FV_BOUND
+      assert (!held_r[0] || (decide_age_r[0] <= 6'(DECIDE)));
+      assert (!held_r[1] || (decide_age_r[1] <= 6'(DECIDE)));
+      assert (start_wait_r <= 6'(START));
 `else
       if (setup) begin
         assert (reads_ok);
