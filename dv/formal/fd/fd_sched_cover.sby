@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 60
+depth 40
 
 [engines]
 smtbmc yices

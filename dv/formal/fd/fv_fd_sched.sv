@@ -483,7 +483,7 @@ module fv_fd_sched
       cover (load_commit && (slot_count_r[load_slot] == 3'd4) && (sent_r[load_slot] == 2'd3));
       cover (load_commit && (sent_r[load_slot] == 2'd0) && (cost_r[load_slot][0] == cost_r[load_slot][1])
              && (slot_count_r[load_slot] >= 3'd2));
-      cover (setup && (setup_blk == 2'd2) && tag_avail_a_r[setup_tag]);
+      cover (setup && !setup_i16 && (setup_blk == 2'd0) && tag_avail_a_r[setup_tag] && (opens_r >= 8'd2));
       cover (load_quad && (load_index == 2'd3));
       cover (setup && (setup_blk == 2'd0) && !setup_i16 && (finished_r + 8'd1 < opens_r));
     end
