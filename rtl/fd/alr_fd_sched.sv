@@ -148,6 +148,7 @@ module alr_fd_sched
   logic                                         fresh_request;
   logic                                         fresh_load;
   logic      [   ENTRY_W-1:0]                   release_entry;
+  logic                                         wake_r;
 
   function automatic logic [TAG_W-1:0] tag_before(input logic [TAG_W-1:0] tag);
     return (tag == '0) ? TAG_W'(TAGS - 1) : tag - 1'b1;
@@ -469,7 +470,18 @@ module alr_fd_sched
       && (cand_valid_r == '0) && !quad_ready_r;
 
   // quiet while open macroblocks only wait on commits, a free slot or a written report
-  assign o_busy = o_open || o_setup || (ref_valid_r != '0) || issue_active_r
+  // a setup becomes possible only after a commit, an open, a freed slot or the end of an
+  // Intra 16x16 macroblock, so the clock stays on one cycle after each of them instead of
+  // following the readiness logic, which is too deep for an input-to-output path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wake_r <= 1'b0;
+    end else begin
+      wake_r <= o_open || (decide_load != '0) || quad_load || i_commit_valid;
+    end
+  end
+
+  assign o_busy = o_open || wake_r || (ref_valid_r != '0) || issue_active_r
       || (cand_valid_r != '0) || (run_pending_r != '0) || (decide_pending_r != '0)
       || (whole_r != WHOLE_IDLE) || quad_ready_r || i_cost_valid || i_refs8_valid
       || i_commit_valid || i_written_valid;
