@@ -169,25 +169,25 @@ module alr_fd_sched
   // readiness of each open macroblock's next block
   always_comb begin
     for (int m = 0; m < MBS; m++) begin
-      logic [TAG_W-1:0] own;
-      logic [TAG_W-1:0] left;
-      logic             avail_a;
-      own      = mb_tag_r[m];
-      left     = tag_before(mb_tag_r[m]);
+      logic [2:0] own;
+      logic       left_1;
+      logic       left_3;
+      logic       avail_a;
+      own      = committed[mb_tag_r[m]][2:0];
+      left_1   = committed[tag_before(mb_tag_r[m])][1];
+      left_3   = committed[tag_before(mb_tag_r[m])][3];
       avail_a  = mb_avail_a_r[m];
       ready[m] = 1'b0;
       if (mb_valid_r[m]) begin
         if (mb_i16_r[m]) begin
-          ready[m] = committed[left][3] && (whole_r == WHOLE_IDLE) && (slot_busy_r == '0)
-              && !issue_active_r && (ref_valid_r == '0);
+          ready[m] = left_3 && (whole_r == WHOLE_IDLE) && (slot_busy_r == '0) && !issue_active_r
+              && (ref_valid_r == '0);
         end else begin
           case (mb_blk_r[m])
-            2'd0: ready[m] = !avail_a || committed[left][1];
-            2'd1: ready[m] = committed[own][0];
-            2'd2:
-            ready[m] = committed[own][0] && committed[own][1] && (!avail_a || (committed[left][1] && committed[left][3]));
-            default:
-            ready[m] = committed[own][0] && committed[own][1] && committed[own][2] && committed[left][3];
+            2'd0: ready[m] = !avail_a || left_1;
+            2'd1: ready[m] = own[0];
+            2'd2: ready[m] = own[0] && own[1] && (!avail_a || (left_1 && left_3));
+            default: ready[m] = own[0] && own[1] && own[2] && left_3;
           endcase
         end
       end
@@ -204,7 +204,7 @@ module alr_fd_sched
     end
   end
 
-  assign free_slot = slot_busy_r[0] ? 1'b1 : 1'b0;
+  assign free_slot = slot_busy_r[0];
   assign slot_avail = !slot_busy_r[free_slot];
   assign can_setup  = any_ready && (gap_r == '0) && (whole_r == WHOLE_IDLE)
       && (mb_i16_r[pick] || slot_avail);
@@ -217,7 +217,7 @@ module alr_fd_sched
   assign o_setup_i16 = mb_i16_r[pick];
   assign o_setup_slot = free_slot;
 
-  // a macroblock opens into the free context once the older one has one
+  // the next loaded macroblock opens into whichever context is free
   assign open_index = mb_valid_r[old_r] ? !old_r : old_r;
   assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free
       && !pending_r[next_tag_r];
