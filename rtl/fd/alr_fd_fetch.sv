@@ -184,7 +184,9 @@ module alr_fd_fetch
   assign o_entry_syntax    = syntax_r;
 
   assign o_idle            = !loading_r && (loaded_r == '0) && !o_row_release;
-  assign o_busy            = accept || loading_r || i_release || o_row_release;
+  // a release comes with a setup of the scheduler, which runs only on enabled cycles, so it
+  // needs no enable of its own and keeps the readiness logic off this output
+  assign o_busy            = accept || loading_r || o_row_release;
 
 `ifndef SYNTHESIS
   a_rb_stable :
