@@ -3,31 +3,33 @@ Fine decision
 
 ``alr_fd`` runs the luma reconstruction loop with ``alr_rec``. It takes each macroblock from
 ``alr_rc``, reads its source from the row buffer and its top line from ``alr_nbr``, predicts
-every candidate of every 8x8 block from reconstructed neighbours, costs it with the 8x8
-Hadamard SATD plus lambda times the mode bits, and hands the winner to ``alr_rec``. Once all 32
-coefficient words of a macroblock are written it writes the macroblock's luma record into the
-coefficient buffer. The unit runs on its own gated clock, enabled by ``o_busy``.
+the candidates of every 8x8 block from reconstructed neighbours, costs them with the 8x8
+Hadamard SATD plus lambda times the mode bits, and hands runs and decisions to ``alr_rec``.
+Once all 32 coefficient words of a macroblock are written it writes the macroblock's luma
+record into the coefficient buffer. The unit runs on its own gated clock, enabled by
+``o_busy``.
 
-The datapath evaluates one candidate per cycle, all 64 samples at once. This build schedules
-blocks one at a time. Every candidate of a block is costed, then the winner is reconstructed,
-and the next block starts once the neighbours it reads have committed. The interlaced
-restarting schedule of the architecture replaces ``alr_fd_sched`` and lets ``alr_fd_fetch`` hold
-three macroblocks instead of two. ``alr_rec`` needs no change for it, because the block
-interface already carries candidate runs, decisions and the tags of up to four open
-macroblocks (see Reconstruction).
+The schedule follows the interlaced block reordering and the probability-based reconstruction
+of the 4320p60 H.264/AVC intra-frame encoder chip paper, Section II. Two neighbouring
+macroblocks are open at a time and their 8x8 blocks are issued by readiness, so that fine
+decision of one block overlaps reconstruction of another. Reconstruction of a block starts on
+its first candidate as soon as that prediction exists and restarts when a later candidate
+costs less. The datapath predicts and costs one candidate per cycle, all 64 samples at once.
 
 ======================== ==================================================================
 Module                   Contents
 ======================== ==================================================================
-``alr_fd``               Reference selection, predicted mode, block store, candidate and
-                         launch control, luma record
-``alr_fd_fetch``         Macroblock intake, source and top-line reads, row release
-``alr_fd_sched``         Block schedule, commit scoreboard, cost comparison
+``alr_fd``               Reference selection, predicted mode, block slots, candidate store,
+                         transfers to ``alr_rec``, luma record
+``alr_fd_fetch``         Macroblock intake (three entries), source and top-line reads, row
+                         release
+``alr_fd_sched``         Open macroblocks, block choice, commit scoreboard, candidate issue,
+                         cost comparison, restarts and decisions, port arbitration
 ``alr_fd_ref``           Intra 8x8 reference filtering, three-tap and two-tap values, DC
 ``alr_fd_pred8``         Intra 8x8 prediction of one mode
 ``alr_fd_pred16``        Intra 16x16 prediction, one quadrant per cycle
 ``alr_fd_satd``          Residual, 8x8 Hadamard transform, SATD and cost
-``alr_fd_pkg``           Lambda table, cost and reference types
+``alr_fd_pkg``           Lambda table, cost and reference types, loop capacities
 ``alr_loop_pkg``         ``rec_blk_t`` and ``rec_done_t``, shared with ``alr_rec``
 ======================== ==================================================================
 
@@ -45,7 +47,7 @@ Port                        Dir    Meaning
 ``o_rb_*``, ``i_rb_*``      both   Row buffer luma reads
 ``o_row_release``           out    One pulse per macroblock row, after its last source word
 ``o_nbr_*``, ``i_nbr_*``    both   Top-line reads with the ``nbr_syntax_t`` of each word
-``o_blk_*``, ``i_blk_*``    both   Blocks to ``alr_rec``
+``o_blk_*``, ``i_blk_*``    both   Runs and decisions to ``alr_rec``
 ``i_rec_done_*``            in     Commit and written reports from ``alr_rec``
 ``i_coef_slot_free``        in     Luma part of each coefficient slot is free
 ``o_info_*``                out    Luma record (``mb_luma_info_t``) and its slot
@@ -54,54 +56,109 @@ Port                        Dir    Meaning
 Macroblock intake
 -----------------
 
-``alr_fd_fetch`` holds two macroblocks, the one in work and the next. It takes a macroblock
-when an entry is free and the previous one has finished loading, then issues the 16 luma
-source reads of the macroblock and, in parallel, up to two top-line reads: column ``mb_x``
-when macroblock B is available and column ``mb_x + 1`` when C is. ``need_addr`` is
-``mb_addr - width_mbs`` for the first and one more for the second, so each read waits in
-``alr_nbr`` for the commit of exactly the macroblock it wants. The last byte of every column
-``mb_x`` word is kept as the corner sample of the next macroblock, because the writer may
-overwrite that column before the next macroblock is loaded. The row is released when the last
-source word of a macroblock with ``last_in_row`` has returned.
+``alr_fd_fetch`` holds three macroblocks in a ring of entries: the two open ones and the next.
+It takes a macroblock when an entry is free and the previous one has finished loading, then
+issues the 16 luma source reads of the macroblock and, in parallel, up to two top-line reads:
+column ``mb_x`` when macroblock B is available and column ``mb_x + 1`` when C is.
+``need_addr`` is ``mb_addr - width_mbs`` for the first and one more for the second, so each
+read waits in ``alr_nbr`` for the commit of exactly the macroblock it wants. The last byte of
+every column ``mb_x`` word is kept as the corner sample of the next macroblock, because the
+writer may overwrite that column before the next macroblock is loaded. The row is released
+when the last source word of a macroblock with ``last_in_row`` has returned. Entries are
+released in order, an Intra 8x8 macroblock with the setup of its block 3 and an Intra 16x16
+one with the transfer of its last quadrant.
 
-Schedule and commit rule
-------------------------
+In a frame one or two macroblocks wide the top-line reads of a macroblock wait for the
+previous macroblock's bottom line, so the next entry finishes loading only after that
+macroblock has committed and the loop runs unpaired.
 
-``alr_fd_sched`` opens a macroblock when one is loaded, its coefficient slot (the macroblock
-count modulo 6) is free and the tag it takes has no record outstanding. Tags rotate through 0
-to 3. It keeps a committed bit for each block of each tag, set by the commit reports of
-``alr_rec`` and cleared when the tag is reopened. A block is read only when every block it
-reads from has committed.
+Schedule
+--------
+
+Open macroblocks
+~~~~~~~~~~~~~~~~
+
+``alr_fd_sched`` opens the oldest loaded macroblock when fewer than two are open, its
+coefficient slot (the macroblock count modulo 6) is free and the tag it takes has no record
+outstanding. Tags rotate through 0 to 3, and the left neighbour of a macroblock is always the
+tag before its own. A committed bit for each block of each tag is set by the commit reports of
+``alr_rec`` and cleared when the tag is reopened. After a reset or flush the tag before the
+first one counts as complete.
+
+A block is ready when every block it reads has committed. A commit counts in the cycle of its
+report, and the reported pixels are passed straight to the reference selection, so a waiting
+block starts in the report cycle.
 
 ======= ========================================= ====================================
-Block   Committed blocks it reads                 Only when
+Block   Committed blocks needed                   Only when
 ======= ========================================= ====================================
 0       left macroblock block 1                   A is available
 1       own block 0
 2       own blocks 0 and 1, left blocks 1 and 3   left blocks only when A is available
-3       own blocks 0, 1 and 2
-16x16   left macroblock blocks 1 and 3            A is available
+3       own blocks 0, 1 and 2, left block 3
+16x16   left block 3, no block slot in use
 ======= ========================================= ====================================
 
-For each Intra 8x8 block the schedule goes through these steps.
+For block 3 and for Intra 16x16, left block 3 is needed even where A is not available,
+because it keeps the top-line commits in address order as ``alr_nbr`` requires. For Intra
+16x16 it also covers left block 1, which commits first in either type.
 
-1. The block's reference samples and predicted mode are registered from the block store and
-   the top-line entry. This is the only read of neighbour data.
-2. ``alr_fd_ref`` filters them in two stages.
-3. The candidates are issued on consecutive cycles in rank order. Each is predicted in one
-   stage and costed in eight.
-4. The costs arrive in order. A cost replaces the best only when it is strictly lower, so a tie
-   keeps the earlier candidate.
-5. The winner is predicted again and offered to ``alr_rec`` as a final run. Its mode, its
-   ``prev_intra8x8_pred_mode_flag`` and its ``rem_intra8x8_pred_mode`` go to the record.
+Each cycle the next block of each open macroblock is checked. When both are ready, the
+macroblock not picked last goes first, which gives the nominal order k.0, (k-1).2, k.1,
+(k-1).3, (k+1).0, k.2. When only one is ready it is issued. The older macroblock never depends
+on the newer one, so the loop always makes progress. A macroblock whose partner is not loaded
+(the last of a row, slice or frame, a narrow frame, or a next macroblock that ``alr_cd`` has
+not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one simply issue their
+blocks alone.
 
-An Intra 16x16 macroblock is read once, its DC and plane parameters are formed in four stages,
-and its four quadrants are offered on four consecutive transfers.
+Block slots
+~~~~~~~~~~~
 
-The commit rule is split between the two units. ``alr_rec`` makes a block visible only when it
-is the block's decided winner and its reconstruction is complete, and ``alr_fd`` reads a block
-only after that report. Pixels of a loser, or of a block still in reconstruction, can therefore
-never reach a later block, the top line or the coefficient buffer.
+An Intra 8x8 block holds one of two block slots from its setup until its decision is sent.
+The slot keeps the block's tag and number, its candidates, its predicted mode, lambda(QP), its
+8x8 source and the predictions of all its candidates (2,048 bits per slot), so the open
+macroblock's entry can move on. A setup also waits until the candidate issue of the previous
+block is over, which is one cycle per candidate of that block.
+
+=========== =====================================================================================
+Cycle       Step of a block set up in cycle S
+=========== =====================================================================================
+S           References and predicted mode selected and registered, source and candidates copied
+            into the slot
+S+1, S+2    Reference filtering (``alr_fd_ref``)
+S+3+i       Candidate i issued to ``alr_fd_pred8``
+S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
+            Candidate 0 is loaded onto the port in this cycle when the port is free
+S+12+i      Cost of candidate i
+=========== =====================================================================================
+
+A cost replaces the slot's best only when it is strictly lower, so a tie keeps the earlier
+candidate. A new best from candidate 1, 2 or 3 marks a restart, and the block's run is sent
+again with the stored prediction of the new best. Runs not yet sent are merged, so only the
+latest best is sent. With the last cost the block is decided: its mode,
+``prev_intra8x8_pred_mode_flag`` and ``rem_intra8x8_pred_mode`` go to the record, and a
+decision (``REC_COMMIT``) is sent once the run of the winner has been loaded. ``alr_rec``
+commits the latest run of a decided block, so a loser's pixels, levels and syntax never leave
+it, and ``alr_fd`` reads a block only after its commit report.
+
+Transfers
+~~~~~~~~~
+
+One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
+priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot (slot 0 first), and the
+first candidate of a block straight from the predictor. A first candidate that finds the port
+busy waits in its slot as a run. Decisions go ahead of runs because ``alr_rec`` stops its
+pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline).
+
+Intra 16x16
+~~~~~~~~~~~
+
+An Intra 16x16 macroblock is set up once, when block 3 of the macroblock before it has
+committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane parameters in four stages.
+The four quadrants are then launched one per cycle, each prediction waiting in the predictor's
+output until the port takes it, and no other block is set up until the last quadrant has been
+loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
+block 0 can start after the first commit.
 
 Reference samples
 -----------------
@@ -166,55 +223,125 @@ nonzero flags of the commit reports: one bit per block for Intra 8x8, 15 or 0 fo
 The record is written in the cycle after the ``written`` report of its tag, so it always
 follows the 32 words of its macroblock.
 
+Budget
+------
+
+The round trip from the setup of a block to the setup of the next block that reads it follows
+from the unit latencies. The first candidate is offered to ``alr_rec`` at S+5, a run is
+committed 15 cycles after it is offered and reported one cycle later, and the dependent block
+is set up in the report cycle. A restart to candidate i is offered at S+14+i.
+
+=================================== =========== ==============================================
+Case                                Cycles      Derivation
+=================================== =========== ==============================================
+Round trip, candidate 0 wins        21          5 + 16
+Round trip, candidate i wins        30 + i      14 + i + 16
+Intra 8x8 in the interlace          42 to 66    two round trips per macroblock
+Intra 8x8 alone                     84 to 132   four round trips per macroblock
+Intra 16x16 to the next block 0     38          quadrant 1 reported
+Intra 16x16 to the next 16x16       46          quadrant 3 reported
+Intra 16x16, then Intra 8x8 alone   122 to 170  38 plus four round trips, for the pair
+=================================== =========== ==============================================
+
+An Intra 8x8 macroblock in the interlace is at most 66 cycles even when the fourth candidate
+wins every block, and a frame that alternates the types averages 61 cycles when the first
+candidates win. An Intra 8x8 macroblock without a partner (between Intra 16x16 macroblocks,
+at the end of a slice or in a frame one or two macroblocks wide) needs 84 cycles when the first
+candidates win and up to 132 when the fourth win. These cases miss the 96-cycle limit of the
+specification, because a restart waits eight cycles for the cost of its candidate and sixteen
+for reconstruction.
+
+``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
+cycles of writes. The interlace needs the coefficient slots of both open macroblocks. When
+``alr_se`` frees one slot at a time (an entropy-bound frame), the second macroblock cannot
+open and every macroblock runs alone.
+
 Measured cycles
 ---------------
 
-The unit test ``loop`` runs each frame alone from a flush, without stalls. The table gives the
-cycles from the first macroblock offered to the last record written and the cycles in which
-each unit's clock is enabled, both divided by the number of macroblocks.
+The unit test ``loop`` runs each frame alone from a flush, without stalls, and frees a
+coefficient slot one cycle after its record. Loop time is counted as in the throughput report
+of the top-level tests, between consecutive luma records with the first record of the frame
+excluded. Enabled cycles are counted over the same interval. Small frames are dominated by
+their first and last macroblocks, and frames two macroblocks wide run unpaired.
 
-================= ==== ============ =============== =============== ===============
-Frame             QP   Macroblocks  Cycles per MB   ``alr_fd`` on   ``alr_rec`` on
-================= ==== ============ =============== =============== ===============
-hramp 32x32       12   4            114             77              82
-vramp 16x48       22   3            154             115             95
-diagonal 48x32    27   6            139             92              94
-uniform 32x32     37   4            131             101             88
-gaussian 32x16    51   2            78              46              59
-edges 48x48       22   9            106             70              79
-flat128 32x32     27   4            80              53              69
-quadrants 64x64   51   16           113             74              84
-quadrants 64x64   37   16           116             75              84
-checker 32x32     12   4            149             109             95
-vramp 32x48       37   6            116             81              83
-diagonal 50x38    22   12           134             89              93
-testsrc2 64x48    27   12           137             91              94
-mandelbrot 64x64  0    16           136             91              94
-smptebars 80x48   30   15           130             88              92
-================= ==== ============ =============== =============== ===============
+================= ==== ============ =========== =========== =============== ===============
+Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
+================= ==== ============ =========== =========== =============== ===============
+hramp 32x32       12   4            60.0        68          34.3            58.3
+vramp 16x48       22   3            65.5        110         57.5            64.5
+diagonal 48x32    27   6            62.6        79          51.6            62.6
+uniform 32x32     37   4            81.0        96          67.0            80.3
+gaussian 32x16    51   2            53.0        53          6.0             53.0
+edges 48x48       22   9            66.6        108         54.9            66.6
+flat128 32x32     27   4            58.0        68          32.3            56.3
+quadrants 64x64   51   16           64.1        83          52.5            64.1
+quadrants 64x64   37   16           60.2        90          46.9            60.2
+checker 32x32     12   4            78.0        136         62.0            77.3
+vramp 32x48       37   6            81.2        110         64.4            80.4
+diagonal 50x38    22   12           52.0        77          44.9            52.0
+testsrc2 64x48    27   12           49.4        68          44.8            49.4
+mandelbrot 64x64  0    16           52.7        75          47.9            52.7
+smptebars 80x48   30   15           58.4        86          49.4            58.4
+alternate 64x32   37   8            55.6        64          47.9            55.6
+alternate 48x48   22   9            53.9        79          48.8            53.9
+================= ==== ============ =========== =========== =============== ===============
 
-Between the top-line commits of consecutive macroblocks, an Intra 8x8 macroblock takes 131 to
-133 cycles in a row and 153 after an Intra 16x16 one or in a frame one macroblock wide. An Intra 16x16 macroblock takes about 49. From its read to its
-commit an Intra 8x8 block takes 36 cycles on average and 57 at most. With four candidates the
-last cost arrives 16 cycles after the read, the winner is offered at 20, and ``alr_rec``
-reports the commit 16 cycles later.
+An Intra 8x8 block takes 27.6 cycles on average from its setup to its commit report and 61 at
+most. Over the whole test the candidates won 780, 335, 162 and 98 blocks in rank order, and
+710 runs were restarts. ``alr_rec`` is enabled in every cycle of the loop time, because a block is
+in its pipeline or its coefficient writer throughout. The 44 enabled cycles per macroblock
+asked for at QP 37 are met by ``alr_fd`` on 64-pixel-wide frames and missed by ``alr_rec``
+everywhere.
 
-These figures are those of the sequential schedule and miss the loop budget of the
-architecture (48 cycles per Intra 8x8 macroblock, 56 per Intra 16x16) and the 44 enabled
-cycles per macroblock at QP 37. The datapaths are sized for the interlaced schedule. A
-candidate per cycle gives 16 cycles of candidates per macroblock, and ``alr_rec`` takes a new
-block every cycle. With a launch on the cost of the cheapest candidate so far, a fourth
-candidate that wins commits 30 cycles after the first candidate is issued, against the 24 of
-the plan.
+The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
+encoder, where the coefficient slots are released by ``alr_se``.
+
+=============== ==== ========== ========== =========== ========
+Frame           QP   Loop avg   Loop max   Slot wait   Bound
+=============== ==== ========== ========== =========== ========
+textured        22   75.5       126        15,149      entropy
+mixed           27   87.3       127        41,437      entropy
+diagonal        51   60.2       130        9,788       pixel
+quadrants       37   86.1       141        14,602      entropy
+mandelbrot      37   67.6       127        811         entropy
+edges           12   80.6       115        32,763      entropy
+bars            22   84.5       126        19,504      entropy
+narrow (64)     27   104.1      129        9,366       entropy
+=============== ==== ========== ========== =========== ========
+
+Over all frames the loop averages 77.4 cycles per macroblock with a maximum of 141, against
+the 64 and 96 of the specification. On the entropy-bound frames ``alr_se`` frees one slot at
+a time, so every macroblock runs alone, and the slot wait of the second open macroblock is
+not among the counted slot-wait cycles. At QP 37 the enable duty over the frame interval is
+17.9% for ``alr_fd`` and 23.3% for ``alr_rec``, about 57 and 74 enabled cycles per
+macroblock, against the 44 asked for.
+
+Clock gating
+------------
+
+``o_busy`` is high while a macroblock loads, a block is set up, filtered, issued or costed, a
+run or decision waits for the port, an Intra 16x16 macroblock is in progress, or a report,
+cost or read arrives. Open macroblocks that only wait on commits, on a coefficient slot or on
+a written report keep the clock off, and the report that ends the wait turns it on in its own
+cycle. Every datapath register loads only with valid operands. The scheduler's tag pipelines
+(``ref_slot_r``, ``cand_tag_r``) move only with their valid bits, and no register loads
+freely.
 
 Synthesis
 ---------
 
 ``make synth SYN_UNIT=fd`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 113,178 cells and 15,449 square micrometres. The worst setup slack is
-342 ps, on the path from ``i_coef_slot_free`` to ``o_busy``, and the worst path between
-registers (block index, source selection, residual and first Hadamard level) has 482 ps. The
-cost pipeline is the largest part, with 40,356 cells.
+533 MHz clock. It gives 166,747 cells and 22,370 square micrometres. The worst setup slack is
+193 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
+both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
+pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
+candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
+and output ports within the period. The clock enable does not follow the readiness logic: it
+stays on for one cycle after every commit, open, freed slot and finished Intra 16x16
+macroblock (``wake_r``), which are the only events that make a setup possible. The intake's
+release is left out of the enable for the same reason, because it only ever comes with a
+setup.
 
 Assertions and proof
 --------------------
@@ -222,29 +349,63 @@ Assertions and proof
 ============================== ========================================================================
 Assertion                      Checks
 ============================== ========================================================================
-``a_read_after_commit``        A block's setup reads only committed blocks
-``a_lowest_cost``              The launched candidate has the lowest cost, the earliest on a tie, and
-                               every candidate was costed
-``a_valid_known``              The valid bits of every datapath pipeline are known after reset
+``a_read_after_commit``        A setup takes only a block whose readiness holds (the independent check
+                               is ``a_loop_read_after_commit`` in the loop test and the proof)
+``a_lowest_cost``              A decision names the last run sent for its block, which has the lowest
+                               cost, the earliest on a tie, among all candidates of the block
+``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
+``a_issue_free``               References never arrive while another block's candidates are issued
+``a_refs_expected``            The reference filter stays in step with the setups
 ``a_cost_expected``            No cost arrives without an issued candidate
 ``a_count_range``              An Intra 8x8 block has one to four candidates
+``a_release_order``            Macroblocks leave the intake in order
+``a_top_order``                A block 3 commits only after the previous macroblock's block 3
+``a_blk_stable``               A stalled transfer keeps its data
+``a_load_free``                A transfer is loaded only when the register is free
+``a_quad_load``                A quadrant transfer carries the prediction of that quadrant
+``a_fresh_pred``               A first candidate sent straight from the predictor is that candidate
 ``a_rb_stable``                A stalled row buffer request keeps its address
 ``a_nbr_stable``               A stalled top-line request keeps its address
-``a_blk_stable``               A stalled block offer keeps its data
 ``a_rb_returns``               No row buffer data arrives without a request
 ``a_nbr_returns``              No top-line data arrives without a request
 ``a_plane_refs``               16x16 plane prediction has A, B and D
+``a_valid_known``              The valid bits of every datapath pipeline are known after reset
 ============================== ========================================================================
 
-The SymbiYosys job ``dv/formal/fd/fd_sched.sby`` proves the first two properties on
-``alr_fd_sched`` with the datapath abstracted: costs, reference readiness, launches, commits
-and written reports are free inputs, constrained only to arrive for candidates issued, blocks
-launched and macroblocks opened. The checker keeps its own record of commits and costs, and
-costs are 4 bits wide so that ties are common. ``abc pdr`` proves both properties for every
-depth. ``fd_sched_cover.sby`` reaches, within 40 steps, a fourth candidate winning, a tie won by
-the first candidate, block 2 reading a left macroblock, and the last quadrant of an Intra 16x16
-macroblock. A mutant that keeps the later candidate on a tie, and one that reads block 0 before
-the left block 1 commits, both fail the proof.
+The SymbiYosys job ``dv/formal/fd/fd_sched.sby`` checks ``alr_fd_sched`` with the datapath
+reduced to its latencies (references three cycles after a setup, Intra 16x16 parameters five,
+a cost nine cycles after its candidate). The intake is modelled by its entry ring, costs are
+3 bits wide so that ties are common, and ``alr_rec`` is a free environment that commits decided
+blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order 1, 3, 0, 2).
+The port, the coefficient slot, the commits and the written reports may each keep the
+scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard.
+
+The job has four tasks, all bounded model checks with ``smtbmc bitwuzla``, and all four
+passed on this tree.
+
+=================== ======= =========================================================================
+Task                Depth   Property
+=================== ======= =========================================================================
+``safety``          36      Every setup reads only committed blocks, with the table above. Every
+                            decision names the last run sent for its block, whose candidate has the
+                            lowest cost of the block, the earliest on a tie, after every cost came in
+``bound_any``       52      A block is decided within 36 cycles of its setup, and the next block of
+                            the oldest open macroblock is set up within 42 cycles of having every
+                            block it reads committed
+``bound_one_wide``  52      The same bounds in a frame one macroblock wide, where a macroblock loads
+                            only after the previous one has committed and A is never available
+``bound_two_wide``  52      The same bounds in a frame two macroblocks wide
+=================== ======= =========================================================================
+
+In this environment a decided block commits within three cycles, so these bounds give every
+opened macroblock at most 4 x (42 + 36 + 3) = 324 cycles to finish once it is the oldest open
+one.
+That composition is argued from the proven bounds and is not itself proven. An unbounded proof
+of the same properties with ``abc pdr`` did not finish in 20 minutes and is not part of the
+job. ``fd_sched_cover.sby`` reaches, within 40 steps, a fourth candidate winning, a tie won by
+the earlier candidate, block 0 of a second macroblock reading its left neighbour, the
+interlace (block 0 of a macroblock while the one before it is unfinished) and the last
+quadrant of an Intra 16x16 macroblock.
 
 Verification
 ------------
@@ -255,14 +416,26 @@ against the reference model. Its ``prepare`` script generates the content of
 coefficient traces and the padded reconstruction into one vector file. The testbench models
 the row buffer, ``alr_nbr`` with its commit scoreboard and the coefficient buffer. It checks
 every coefficient word, every field of every luma record, every top-line commit against the
-model's bottom line and syntax, the number of row releases, and that no top-line read finds its
-column already overwritten. Both units run behind their clock gates.
+model's bottom line and syntax, the cost of every candidate against the model's fine-decision
+cost, the number of row releases, and that no top-line read finds its column already
+overwritten. Both units run behind their clock gates.
 
 The cases cover ramps, noise, edges, flat fields, vertical ramps and gradients, ffmpeg's
-testsrc2, mandelbrot and smptebars, frames 16, 32 and 80 pixels wide, a size that is not a
-multiple of 16, slices of one to nine macroblocks, and QP 0, 12, 22, 27, 30, 37 and 51. The
-cost of every candidate is also compared with the model's fine-decision cost. quadrants 64x64 at QP 51 contains blocks won by
-the fourth candidate right after a block that the fourth candidate also won. After the timing
-pass every frame runs again as one stream, with random stalls on every port and random slot
-release, a flush and a reset in the middle of a macroblock, and random initial state. The last
-run checked 369 macroblocks and 4,262 candidate costs without a mismatch.
+testsrc2, mandelbrot and smptebars, a checkerboard of flat and textured macroblocks whose types
+alternate (generated by the ``prepare`` script), frames 16, 32, 48, 64 and 80 pixels wide, a
+size that is not a multiple of 16, slices of one to nine macroblocks (a slice of five in a
+frame three macroblocks wide puts slice edges between the macroblocks of a pair), and QP 0,
+12, 22, 27, 30, 37 and 51. Eleven of the 17 frames end with an Intra 8x8 macroblock, which has no
+partner. quadrants 64x64 at QP 51 contains blocks won by the fourth candidate right after a block
+that the fourth candidate also won. The test fails unless every candidate position wins some
+block. After the timing pass every frame runs again as one stream, with random stalls on every
+port and random slot release, random initial state, a flush and a reset. Each of the two
+aborts waits until a restart run has been loaded, so it falls while the restart is in
+``alr_rec``, and the frames after it must still match the model.
+
+The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
+setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to
+write its last coefficient word within 400 cycles of opening when nothing stalls (214 at most
+in the last run), and ``a_decided_in_time`` requires that ``alr_rec`` never holds an undecided
+block in its output stage. The last run checked 417 macroblocks and 4,933 candidate costs
+without a mismatch.

@@ -76,8 +76,10 @@ because at most 16 runs are in flight.
 
 A commit does three things in the same cycle. It reports the block to ``alr_fd`` with its
 right column, bottom row and nonzero flag, it loads the coefficient writer with the block's
-eight words, and for block 3 it loads the top-line commit. Block 2 leaves its bottom row and
-mode in a small per-tag store for that purpose.
+eight words, and for the last block of its macroblock it loads the top-line commit. The last
+block is block 3 of an Intra 8x8 macroblock and quadrant 2 of an Intra 16x16 one (see Intra
+16x16). Blocks 2 and 3 leave their bottom rows and modes in a small per-tag store for the
+top-line commit.
 
 =================== ===========================================================================
 ``rec_done_t``      Meaning
@@ -90,7 +92,7 @@ mode in a small per-tag store for that purpose.
 =================== ===========================================================================
 
 The two events are independent and can arrive in the same report. ``written`` follows the last
-word of block 3, at least eight cycles after that block's commit.
+word of the macroblock's last block, at least eight cycles after that block's commit.
 
 Pipeline
 --------
@@ -99,6 +101,13 @@ The pipeline advances as a whole. It stalls only while the output stage holds a 
 cannot leave: an undecided block, a busy coefficient writer, or a top-line commit that
 ``alr_nbr`` has not taken. Every stage register loads only when the stage before it holds a
 valid block.
+
+A run reaches the output stage 15 advances after it is accepted. In the loop the last cost of
+a block is known 11 cycles after its first run is offered, and at most two runs can stand
+before its decision, so the decision is taken after at most 14 advances. The output stage
+therefore never waits on an undecided block, and a restart run is never held out by a stall
+that only its own decision could end. The loop test asserts this (``a_decided_in_time``). The wait on an
+undecided block remains for other senders, such as the unit test.
 
 ====== ==================== =========================================================================
 Stage  Module               Work
@@ -159,8 +168,11 @@ Stage   DC path
 
 In the second pass the stored quadrants enter the pipeline at stage 8, one per cycle, each with
 its four DC values, which replace the dequantized DC positions at stage 10, and its four DC
-list entries, which go into the coefficient words. The quadrants then commit in order like
-8x8 blocks.
+list entries, which go into the coefficient words. They enter in the order 1, 3, 0, 2 and
+commit in that order, so the right column of the macroblock is committed first and the next
+macroblock's blocks 0 and 2 can start 16 cycles earlier than in raster order. The quadrant
+to inject is kept in a register (``inject_quad_r``), so the order costs nothing in front of
+the dequantizer multiply. Quadrant 2 is the last and carries the top-line commit.
 
 Coefficient words
 -----------------
@@ -200,7 +212,11 @@ Abort and clock gating
 ``i_flush`` clears every valid bit, the run table, the Intra 16x16 sequencing, the writer and
 the top-line commit in one cycle. ``o_idle`` is high when every stage, the output stage, the DC
 path, the writer, the top-line commit and the report register are empty. ``o_busy`` is
-``i_blk_valid`` or not idle.
+``i_blk_valid`` or not idle. No register loads freely: the stage registers, the Intra 16x16
+stores, the output stage, the writer and the report register all load only with valid
+operands. In the loop a block is in the pipeline or the writer in almost every cycle of a
+macroblock, so the unit is enabled for about the whole loop time (see Fine decision, Measured
+cycles).
 
 Assertions
 ----------
@@ -232,9 +248,11 @@ both, noise at full range, small noise and zero, and 14 macroblocks are coded as
 with no residual. Intra 8x8 blocks come with one to four
 candidate runs, final or followed by a decision, so restarts and dropped results are
 exercised. The testbench checks the reconstruction of every run at stage 14, every coefficient
-word, every commit report and every top-line commit. The top-line port stalls at random, the
+word, every commit report (the quadrants of an Intra 16x16 macroblock in the order 1, 3, 0, 2)
+and every top-line commit. The top-line port stalls at random, the
 unit runs behind its clock gate, and a flush and a reset arrive in the middle of a
 macroblock. Its last run passed with 2,762 runs, 1,661 commits and 13,288 words checked.
 
 The unit test ``loop`` checks the unit again together with ``alr_fd`` against the reference
-model (see Fine decision).
+model, with restarts on every candidate position and a flush and a reset while a restart is
+in the pipeline (see Fine decision).
