@@ -268,31 +268,31 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            60.0        68          34.3            58.3
-vramp 16x48       22   3            65.5        110         57.5            64.5
-diagonal 48x32    27   6            62.6        79          51.6            62.6
-uniform 32x32     37   4            81.0        96          67.0            80.3
-gaussian 32x16    51   2            53.0        53          6.0             53.0
-edges 48x48       22   9            66.6        108         54.9            66.6
-flat128 32x32     27   4            58.0        68          32.3            56.3
-quadrants 64x64   51   16           64.1        83          52.5            64.1
-quadrants 64x64   37   16           60.2        90          46.9            60.2
-checker 32x32     12   4            78.0        136         62.0            77.3
-vramp 32x48       37   6            81.2        110         64.4            80.4
-diagonal 50x38    22   12           52.0        77          44.9            52.0
-testsrc2 64x48    27   12           49.4        68          44.8            49.4
+hramp 32x32       12   4            60.0        68          36.3            58.3
+vramp 16x48       22   3            65.5        110         58.0            64.5
+diagonal 48x32    27   6            62.6        79          52.0            62.6
+uniform 32x32     37   4            81.0        96          67.7            80.3
+gaussian 32x16    51   2            53.0        53          10.0            53.0
+edges 48x48       22   9            66.6        108         55.2            66.6
+flat128 32x32     27   4            58.0        68          34.3            56.3
+quadrants 64x64   51   16           64.1        83          52.8            64.1
+quadrants 64x64   37   16           60.2        90          47.7            60.2
+checker 32x32     12   4            78.0        136         62.3            77.3
+vramp 32x48       37   6            81.2        110         65.4            80.4
+diagonal 50x38    22   12           52.0        77          45.2            52.0
+testsrc2 64x48    27   12           49.4        68          44.9            49.4
 mandelbrot 64x64  0    16           52.7        75          47.9            52.7
-smptebars 80x48   30   15           58.4        86          49.4            58.4
-alternate 64x32   37   8            55.6        64          47.9            55.6
-alternate 48x48   22   9            53.9        79          48.8            53.9
+smptebars 80x48   30   15           58.4        86          49.6            58.4
+alternate 64x32   37   8            55.6        64          48.3            55.6
+alternate 48x48   22   9            53.9        79          49.0            53.9
 ================= ==== ============ =========== =========== =============== ===============
 
 An Intra 8x8 block takes 27.6 cycles on average from its setup to its commit report and 61 at
 most. Over the whole test the candidates won 780, 335, 162 and 98 blocks in rank order, and
 710 runs were restarts. ``alr_rec`` is enabled in every cycle of the loop time, because a block is
-in its pipeline or its coefficient writer throughout. The 44 enabled cycles per macroblock
-asked for at QP 37 are met by ``alr_fd`` on 64-pixel-wide frames and missed by ``alr_rec``
-everywhere.
+in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for
+47.7 to 67.7 cycles per macroblock and ``alr_rec`` for 55.6 to 80.4, so both miss the 44
+enabled cycles asked for.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
 encoder, where the coefficient slots are released by ``alr_se``.
