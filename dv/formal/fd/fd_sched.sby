@@ -1,11 +1,24 @@
+[tasks]
+safety
+bound_any
+bound_one_wide
+bound_two_wide
+
 [options]
-mode prove
+mode bmc
+safety: depth 36
+bound_any: depth 52
+bound_one_wide: depth 52
+bound_two_wide: depth 52
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched
+safety: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
+bound_any: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
+bound_one_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=1
+bound_two_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=2
 prep -top fv_fd_sched
 
 [files]

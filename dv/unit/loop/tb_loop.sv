@@ -131,12 +131,25 @@ module tb_loop;
   longint                          fd_enabled;
   longint                          rec_enabled;
   longint                          last_commit_cycle;
+  longint                          info_first;
+  longint                          info_last;
+  int                              info_frame;
+  int                              info_max;
+  longint                          fd_at_first;
+  longint                          rec_at_first;
+  longint                          fd_at_last;
+  longint                          rec_at_last;
   int                              loop_max;
   longint                          setup_cycle       [            4] [ 4];
   bit                              setup_i16         [            4];
   longint                          block_total;
   int                              block_count;
   int                              block_max;
+  int                              wins              [            4];
+  int                              restarts;
+  int                              type_changes;
+  int                              abort_restarts;
+  bit                              restart_seen;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -514,6 +527,19 @@ module tb_loop;
             errors++;
           end
         end
+        if (!stalls) begin
+          if (info_frame == 0) begin
+            info_first   <= cycle;
+            fd_at_first  <= fd_enabled;
+            rec_at_first <= rec_enabled;
+          end else if (int'(cycle - info_last) > info_max) begin
+            info_max <= int'(cycle - info_last);
+          end
+          info_last   <= cycle;
+          fd_at_last  <= fd_enabled;
+          rec_at_last <= rec_enabled;
+          info_frame  <= info_frame + 1;
+        end
         slot_free[info_slot]    <= 1'b0;
         slot_written[info_slot] <= '0;
         slot_hold[info_slot]    <= stalls ? $urandom_range(60, 1) : 1;
@@ -533,23 +559,31 @@ module tb_loop;
       if (u_fd.cost_valid) begin
         int  index;
         int  rank;
+        int  blk;
+        int  tag;
         mb_t mb;
-        index = frames[seq_frame[u_fd.head_mb.cd.pos.frame_seq]].first;
-        index = index + int'(u_fd.head_mb.cd.pos.mb_addr);
+        tag   = int'(u_fd.slot_tag_r[u_fd.u_sched.cost_tag.slot]);
+        blk   = int'(u_fd.slot_blk_r[u_fd.u_sched.cost_tag.slot]);
+        rank  = int'(u_fd.u_sched.cost_tag.index);
+        index = frames[seq_frame[u_fd.info_r[tag].pos.frame_seq]].first;
+        index = index + int'(u_fd.info_r[tag].pos.mb_addr);
         mb    = mbs[index];
-        rank  = int'(u_fd.u_sched.arrived_r);
-        if (int'(u_fd.cost) != mb.cost[u_fd.blk][rank]) begin
+        if (int'(u_fd.cost) != mb.cost[blk][rank]) begin
           $error("%s macroblock %0d block %0d candidate %0d cost %0d, expected %0d",
-                 frames[mb.frame].name, mb.addr, u_fd.blk, rank, u_fd.cost,
-                 mb.cost[u_fd.blk][rank]);
+                 frames[mb.frame].name, mb.addr, blk, rank, u_fd.cost, mb.cost[blk][rank]);
           errors++;
         end
         costs_checked <= costs_checked + 1;
       end
+      if (u_fd.decide) wins[u_fd.decide_index] <= wins[u_fd.decide_index] + 1;
+      restart_seen <= u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0);
+      if (u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0)) begin
+        restarts <= restarts + 1;
+      end
       if (done_valid && done.written) written_tag <= int'(done.written_tag);
       if (u_fd.setup) begin
-        setup_cycle[u_fd.tag][u_fd.blk] <= cycle;
-        setup_i16[u_fd.tag]             <= u_fd.head_mb.cd.i16;
+        setup_cycle[u_fd.setup_tag][u_fd.setup_blk] <= cycle;
+        setup_i16[u_fd.setup_tag]                   <= u_fd.setup_i16;
       end
       if (done_valid && done.commit && !setup_i16[done.tag] && !stalls) begin
         longint latency;
@@ -587,10 +621,18 @@ module tb_loop;
         int index;
         index = frame.first + n;
         if (f == abort_frame && n == abort_mb) begin
-          repeat ($urandom_range(40, 0)) @(negedge clk);
+          int guard;
+          // abort while a restarted candidate is inside alr_rec
+          guard = 0;
+          while (!restart_seen && guard < WATCHDOG) begin
+            @(negedge clk);
+            guard++;
+          end
+          if (restart_seen) abort_restarts++;
+          repeat ($urandom_range(8, 1)) @(negedge clk);
           do_reset(abort_reset);
-          $display("%s after %0d macroblocks of %s", abort_reset ? "reset" : "flush", n,
-                   frame.name);
+          $display("%s after %0d macroblocks of %s%s", abort_reset ? "reset" : "flush", n,
+                   frame.name, guard < WATCHDOG ? ", during a restart" : "");
           stream_seq = 0;
           break;
         end
@@ -629,27 +671,36 @@ module tb_loop;
 
   initial begin
     int seed;
-    seed          = $urandom(11);
-    errors        = 0;
-    cycle         = 0;
-    last_progress = 0;
-    row_slot_next = 0;
-    infos_seen    = 0;
-    infos_total   = 0;
-    costs_checked = 0;
-    commits_seen  = 0;
-    stalls        = 1'b0;
-    jobs          = '0;
-    rst_n         = 1'b0;
-    flush         = 1'b0;
-    mb_valid      = 1'b0;
+    seed           = $urandom(11);
+    errors         = 0;
+    wins           = '{default: 0};
+    restarts       = 0;
+    abort_restarts = 0;
+    cycle          = 0;
+    last_progress  = 0;
+    row_slot_next  = 0;
+    infos_seen     = 0;
+    infos_total    = 0;
+    costs_checked  = 0;
+    commits_seen   = 0;
+    stalls         = 1'b0;
+    jobs           = '0;
+    rst_n          = 1'b0;
+    flush          = 1'b0;
+    mb_valid       = 1'b0;
     load_vectors();
+    type_changes = 0;
+    foreach (mbs[k]) begin
+      if (k > 0 && mbs[k].frame == mbs[k-1].frame && mbs[k].i16 != mbs[k-1].i16) type_changes++;
+    end
+    $display("macroblock type changes between neighbours %0d", type_changes);
     clear_models();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
     // timing pass without stalls, per macroblock figures
-    $display("frame            qp  mbs  cycles  max  fd on   rec on");
+    $display(
+        "frame            qp  mbs  cycles  max  fd on   rec on  loop avg  loop max  fd/mb  rec/mb");
     fd_enabled        = 0;
     rec_enabled       = 0;
     last_commit_cycle = 0;
@@ -660,23 +711,30 @@ module tb_loop;
       longint start;
       longint fd_start;
       longint rec_start;
-      start     = cycle;
-      fd_start  = fd_enabled;
-      rec_start = rec_enabled;
-      loop_max  = 0;
+      start      = cycle;
+      fd_start   = fd_enabled;
+      rec_start  = rec_enabled;
+      loop_max   = 0;
+      info_frame = 0;
+      info_max   = 0;
       run_single(f);
       drain();
       if (releases_seen != frames[f].height_mbs) begin
         $error("%s released %0d rows of %0d", frames[f].name, releases_seen, frames[f].height_mbs);
         errors++;
       end
-      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f", frames[f].name, frames[f].qp,
-               frames[f].count, real'(cycle - start) / frames[f].count, loop_max,
+      // loop time as the throughput report counts it: between records, first one excluded
+      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f  %8.1f  %8d  %5.1f  %6.1f", frames[f].name,
+               frames[f].qp, frames[f].count, real'(cycle - start) / frames[f].count, loop_max,
                real'(fd_enabled - fd_start) / frames[f].count,
-               real'(rec_enabled - rec_start) / frames[f].count);
+               real'(rec_enabled - rec_start) / frames[f].count,
+               real'(info_last - info_first) / (info_frame - 1), info_max,
+               real'(fd_at_last - fd_at_first) / (info_frame - 1),
+               real'(rec_at_last - rec_at_first) / (info_frame - 1));
     end
     $display("intra 8x8 block from setup to commit: average %0.1f, max %0d cycles",
              real'(block_total) / block_count, block_max);
+    $display("macroblock from open to its last coefficient word: max %0d cycles", progress_max);
 
     // every frame in one stream, with stalls, a flush and a reset in mid-macroblock
     stalls = 1'b1;
@@ -688,10 +746,88 @@ module tb_loop;
     drain();
     $display("macroblocks checked %0d, candidate costs %0d, top-line commits %0d", infos_total,
              costs_checked, commits_seen);
+    $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, restarts %0d", wins[0], wins[1],
+             wins[2], wins[3], restarts);
+    for (int rank = 0; rank < 4; rank++) begin
+      if (wins[rank] == 0) begin
+        $error("no block was won by candidate %0d", rank + 1);
+        errors++;
+      end
+    end
+    if (abort_restarts != 2) begin
+      $error("%0d of the 2 aborts met a restart", abort_restarts);
+      errors++;
+    end
+    if (type_changes == 0) begin
+      $error("no frame alternates macroblock types");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // scoreboard of the testbench: blocks reported committed, and when each tag opened
+  bit     [3:0] seen_commit      [4];
+  bit           seen_avail_a     [4];
+  longint       opened_at        [4];
+  longint       progress_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      foreach (seen_commit[t]) seen_commit[t] = '0;
+      seen_commit[0] = 4'hf;
+    end else begin
+      if (u_fd.open) begin
+        seen_commit[u_fd.open_tag]  = '0;
+        seen_avail_a[u_fd.open_tag] = u_fd.entry_mb[u_fd.open_entry].cd.pos.avail_a;
+        opened_at[u_fd.open_tag]    = cycle;
+      end
+      if (done_valid && done.commit) seen_commit[done.tag][done.blk] = 1'b1;
+      if (done_valid && done.written && !stalls
+          && cycle - opened_at[done.written_tag] > progress_max) begin
+        progress_max = cycle - opened_at[done.written_tag];
+      end
+    end
+  end
+
+  // a commit report counts in its own cycle, since its pixels are passed straight through
+  function automatic bit setup_reads_committed();
+    bit [3:0] own;
+    bit [3:0] left;
+    bit       avail_a;
+    own     = seen_commit[u_fd.setup_tag];
+    left    = seen_commit[u_fd.setup_left];
+    avail_a = seen_avail_a[u_fd.setup_tag];
+    if (done_valid && done.commit && done.tag == u_fd.setup_tag) own[done.blk] = 1'b1;
+    if (done_valid && done.commit && done.tag == u_fd.setup_left) left[done.blk] = 1'b1;
+    if (u_fd.setup_i16) return !avail_a || (left[1] && left[3]);
+    case (u_fd.setup_blk)
+      2'd0: return !avail_a || left[1];
+      2'd1: return own[0];
+      2'd2: return own[0] && own[1] && (!avail_a || (left[1] && left[3]));
+      default: return own[0] && own[1] && own[2];
+    endcase
+  endfunction
+
+  a_loop_read_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    u_fd.setup |-> setup_reads_committed())
+  else $error("block set up before the blocks it reads were reported committed");
+
+  // without stalls every opened macroblock leaves the loop within LOOP_BOUND cycles
+  localparam int unsigned LOOP_BOUND = 400;
+
+  a_loop_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    done_valid && done.written && !stalls |-> cycle - opened_at[done.written_tag] <= LOOP_BOUND)
+  else $error("macroblock took more than %0d cycles from open to its last word", LOOP_BOUND);
+
+  // the decision of a block always reaches reconstruction before its first run leaves the pipeline
+  a_decided_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    u_rec.out_valid_r && !u_rec.superseded |-> u_rec.decided)
+  else $error("reconstruction waited on an undecided block");
 
   // one frame from a clean state, so the timing of every frame is its own
   task automatic run_single(int f);
