@@ -197,14 +197,16 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=rec`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 566,146 cells and 71,244 square micrometres, of which the inverse
-transform takes 17,061 and the quantizer 15,107. The worst setup slack is 179 ps,
-on the quantizer multiply of stage 6. Two choices keep the pipeline within the period. The QP
+533 MHz clock. It gives 566,127 cells and 71,289 square micrometres, of which the inverse
+transform takes 17,121 and the quantizer 14,985. The worst setup slack is 103 ps, from the
+split QP of stage 5 through the quantizer multiply of stage 6. Two choices keep the pipeline within the period. The QP
 is split into ``QP / 6`` and ``QP % 6`` by comparisons when a block enters and travels split,
 so no table lookup of the multipliers waits for the split. The pipeline advance depends on
-registers only. A block 3 therefore commits only when no earlier top-line commit is pending,
-and ``i_nbr_wr_ready`` never reaches the advance or the second-pass selection in front of the
-dequantizer multiply.
+registers only. The last block of a macroblock therefore commits only when no earlier
+top-line commit is pending, and ``i_nbr_wr_ready`` never reaches the advance or the
+second-pass selection in front of the dequantizer multiply. That selection is indexed by
+``inject_quad_r``, a register, so the order of the second pass adds no logic in front of the
+multiply.
 
 Abort and clock gating
 ----------------------
