@@ -83,7 +83,7 @@ synth:
 	libs=$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 	STA_LIBS="$$libs" STA_NETLIST=$$netlist DESIGN_NAME=alr_$(SYN_UNIT) SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/sta_wc.txt 2>&1
-	grep -E "^(wns|tns|worst slack|block|path|macro) " $(SYN_DIR)/sta_wc.txt
+	grep -E "^(wns|tns|worst slack|block|path|macro|ram) " $(SYN_DIR)/sta_wc.txt
 	stat=$(SYN_DIR)/reports/asap7/alr_$(SYN_UNIT)/base/synth_stat.txt
 	sed -n '/=== design hierarchy ===/,$$p' $$stat | grep -m1 -E "^ +[0-9]+ +[0-9.E+]+ cells$$"
 	grep "Chip area for top module" $$stat

@@ -81,11 +81,18 @@ for {set rank 1} {$rank <= 10 && $rank <= [llength $everything]} {incr rank} {
   report_checks -to $pin -path_delay max -format full -digits 1
 }
 
-# memory macros by type
+# memory macros by type and by the ram wrapper instance that holds them
 set macros {}
+set rams {}
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*" *] {
-  dict incr macros [get_property $cell ref_name]
+  set macro [get_property $cell ref_name]
+  set wrapper [join [lrange [split [get_full_name $cell] /] 0 end-1] /]
+  dict incr macros $macro
+  dict incr rams "$wrapper $macro"
 }
 dict for {macro count} $macros {
   puts "macro $macro $count"
+}
+dict for {ram count} $rams {
+  puts "ram $ram $count"
 }
