@@ -78,7 +78,7 @@ is reported without failing the run.
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
-| --- | --- | --- | --- |
+| --- | --- | --- |
 | RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.perf`) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
 | Pixel-pipeline cycles per macroblock, average | at most 64 | 108.0 | `make test` (`top.perf`) |
@@ -94,17 +94,24 @@ is reported without failing the run.
 | PSNR against the exhaustive search, QP 12 to 51 | at most 0.1 dB lower | up to 0.69 dB lower | `make test` (`model_ffmpeg.default`) |
 
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
-before placement, measured with `make synth SYN_UNIT=<unit>` on this tree (the four-bin core by
-the same flow with its own file list). Hold is not meaningful before the clock tree is built.
+before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
+on each of its ports. Hold is not meaningful before the clock tree is built.
 
-| Unit | Worst setup slack | Unit | Worst setup slack |
-| --- | --- | --- | --- |
-| `alr_regs` | +480.5 ps | `alr_fd` | +342.5 ps |
-| `alr_fetch` | +93.5 ps | `alr_rec` | not measured on this tree |
-| `alr_cd` | +542.8 ps | `alr_chroma` | +144.7 ps |
-| `alr_rc` | +592.2 ps | `alr_se` | +198.5 ps |
-| `alr_nbr` | +287.2 ps | `alr_cabac` | +339.2 ps |
-| `alr_nal` | +454.0 ps | `alr_cabac_hpc` | +64.9 ps |
+| Block | Worst setup slack | Measured by |
+| --- | --- | --- |
+| `alr_top`, whole design | not completed | `make synth` |
+| `alr_regs` | +480.5 ps | `make synth SYN_UNIT=regs` |
+| `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
+| `alr_cd` | +542.8 ps | `make synth SYN_UNIT=cd` |
+| `alr_rc` | +592.2 ps | `make synth SYN_UNIT=rc` |
+| `alr_fd` | +342.5 ps | `make synth SYN_UNIT=fd` |
+| `alr_rec` | not measured on this tree | `make synth SYN_UNIT=rec` |
+| `alr_chroma` | +144.7 ps | `make synth SYN_UNIT=chroma` |
+| `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
+| `alr_se` | +198.5 ps | `make synth SYN_UNIT=se` |
+| `alr_cabac` | +339.2 ps | `make synth SYN_UNIT=cabac` |
+| `alr_cabac_hpc` | +64.9 ps | the same flow on `rtl/cabac/hpc.f` |
+| `alr_nal` | +454.0 ps | `make synth SYN_UNIT=nal` |
 
 ## Known issues
 
