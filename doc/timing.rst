@@ -3,7 +3,8 @@ Timing
 
 The design is synthesized with the OpenROAD flow scripts for the ASAP7 PDK and timed with
 OpenSTA at the slow corner (``CORNER = WC``) before placement. ``make synth`` synthesizes
-``alr_top`` as one block at its default parameters, MAX_WIDTH 7680 and READ_OUTSTANDING 8.
+``alr_top`` as one block with MAX_WIDTH 7680 and READ_OUTSTANDING 8, which ``syn/config.mk``
+passes to the top level.
 ``make synth SYN_UNIT=<unit>`` synthesizes one unit from ``rtl/<unit>/files.f`` in the same way.
 Both read ``syn/config.mk`` and ``syn/constraint.sdc``, and the RAM wrappers are built from ASAP7
 fakeram macros (``ALR_ASAP7`` is defined).

@@ -7,6 +7,9 @@ export DESIGN_NAME = alr_$(UNIT)
 export DESIGN_NICKNAME = alr_$(UNIT)$(SIZE_TAG)
 export VERILOG_FILES = $(addprefix $(ALR_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(ALR_ROOT)/rtl/$(UNIT)/files.f))
 export VERILOG_DEFINES = -D SYNTHESIS -D ALR_ASAP7
+ifeq ($(UNIT),top)
+export VERILOG_TOP_PARAMS ?= MAX_WIDTH 7680 READ_OUTSTANDING 8
+endif
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(ALR_ROOT)/syn/constraint.sdc
 
