@@ -146,6 +146,9 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    through the row buffer arbiter
 ``alr_cd``      85,380   10,981       +542.8       ``i_rb_data[65]`` to the source row sums
                                                    (``u_load/sum_right_r``)
+``alr_chroma``  198,142  24,454       +144.7       ``u_dc/o_forward_valid`` through the quantizer
+                                                   input select and multiply
+                                                   (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
 ``alr_nal``     30,361   4,066        +454.0       ``i_flush`` to ``o_out_ready``
 =============== ======== ============ ============ ================================================
