@@ -95,11 +95,12 @@ Whole design
 
 ``make synth`` of ``alr_top`` has not completed. A run on this RTL, with the memory of the flow
 capped at 14 GB by ``prlimit --as`` and at nice level 10 on a shared eight-core machine, read and
-elaborated the design in 4 minutes and finished generic synthesis after 30 minutes. Mapping onto
-ASAP7 cells by ABC, which handles one kept module at a time, had mapped 55 of the 69 modules
-after 1 hour 50 minutes (up to ``alr_rec_inv``), with ``alr_regs``, ``alr_se`` and the top level
-still to go, when the run was stopped. Its resident memory stayed at about 5.1 GB. There is
-therefore no cell count, per-unit slack or list of worst paths for the whole design yet.
+elaborated the design in 4 minutes and finished generic synthesis after 30 minutes. ABC then
+maps the kept modules onto ASAP7 cells one at a time. After 2 hours 30 minutes it had mapped
+65 of the 69 modules, with part of ``alr_se`` and the top level still to go, when the run was
+stopped. Its resident memory stayed at about 5.1 GB. There is therefore no cell count, per-unit
+slack or list of worst paths for the whole design, and the run has not been repeated on later
+RTL.
 
 Until it completes, every unit is timed alone (below). The paths between units, and the clock
 gate enables, which depend on the ``o_busy`` outputs of the units, are timed only against the
