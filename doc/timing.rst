@@ -93,18 +93,66 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` has not completed. A run on this RTL, with the memory of the flow
-capped at 14 GB by ``prlimit --as`` and at nice level 10 on a shared eight-core machine, read and
-elaborated the design in 4 minutes and finished generic synthesis after 30 minutes. ABC then
-maps the kept modules onto ASAP7 cells one at a time. After 2 hours 30 minutes it had mapped
-65 of the 69 modules, with part of ``alr_se`` and the top level still to go, when the run was
-stopped. Its resident memory stayed at about 5.1 GB. There is therefore no cell count, per-unit
-slack or list of worst paths for the whole design, and the run has not been repeated on later
-RTL.
+``make synth`` of ``alr_top`` was run on this RTL with the memory of the flow capped at 14 GB by
+``prlimit --as`` and at nice level 10 on a shared eight-core machine. Synthesis took 2 hours
+37 minutes (2 hours 32 minutes of it in the mapping step, where ABC maps the 69 kept modules one
+at a time) and peaked at 5.1 GB of resident memory.
 
-Until it completes, every unit is timed alone (below). The paths between units, and the clock
-gate enables, which depend on the ``o_busy`` outputs of the units, are timed only against the
-30% port budgets.
+======================================= ==============================
+Figure                                  Value
+======================================= ==============================
+Cells, macros included                  1,456,528
+Area                                    323,345 µm²
+``fakeram_256x128``                     98
+``fakeram7_256x32``                     2
+Clock gates (``ICGx1_ASAP7_75t_R``)     10
+======================================= ==============================
+
+The worst setup slack is -74.5 ps, with a total negative slack of -3,637.7 ps over 175
+endpoints, all of them in ``alr_rec``. For a unit
+whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``, ``alr_nbr`` and
+``alr_se``), the report lists its kept submodules, and the table gives the worst of them.
+
+============== ============ ===================================================================
+Unit           Worst setup  Worst path
+               slack (ps)
+============== ============ ===================================================================
+``alr_rec``    -74.5        ``u_rec/meta_r[934]`` to ``u_rec/u_quant/prod_r[0][87]``
+``alr_chroma`` +128.3       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
+``alr_se``     +228.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_fetch``  +288.2       ``u_fetch.u_rowbuf/s2_bank_r[1]`` to a row buffer macro address
+``alr_cabac``  +394.7       to ``u_cabac/u_out_fifo.mem_r``
+``alr_top``    +481.5       ``u_se.u_item_fifo_low/o_count[0]`` to the output ``o_prdata[13]``
+``alr_nbr``    +577.7       ``u_fd/u_fetch/nbr_issued_r[0]`` to ``u_nbr.u_luma/u_ram/read_bank_r``
+``alr_fd``     +598.0       ``u_fd/u_sched.o_blk[0]`` to ``u_fd/u_satd/row1_r``
+``alr_cd``     +599.3       to ``u_cd.u_load/request_line_r[3]``
+``alr_regs``   +693.2       input ``i_pwdata[30]`` to ``u_regs/value_ok_r``
+``alr_nal``    +745.0       to ``u_nal/u_chunk_fifo.o_count[3]``
+``alr_rc``     +1,252.9     ``u_regs/u_queue/o_flush`` to ``u_rc``
+============== ============ ===================================================================
+
+The ten worst endpoints are all in the quantizer and dequantizer multiplies of ``alr_rec``.
+
+==== ============ ================================== ==========================================
+Rank Slack (ps)   Startpoint                         Endpoint
+==== ============ ================================== ==========================================
+1    -74.5        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][87]``
+2    -65.0        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][446]``
+3    -61.5        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][837]``
+4    -59.1        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][267]``
+5    -58.4        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][837]``
+6    -56.8        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][147]``
+7    -55.6        ``u_rec/i16_state_r[3]``           ``u_rec/u_dequant/prod_r[1][544]``
+8    -54.2        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][807]``
+9    -53.9        ``u_rec/i16_state_r[3]``           ``u_rec/u_dequant/prod_r[1][545]``
+10   -51.2        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][448]``
+==== ============ ================================== ==========================================
+
+On the worst path the field ``meta_r[934]`` selects the quantizer scale through an OR tree and
+a buffer of high fan-out (450 ps), and the multiply and its adder tree take the rest of the
+period. Paths 7 and 9 do the same in the dequantizer from the Intra 16x16 state. These paths
+are not yet fixed in the RTL. Registering the selected scale ahead of each multiply removes the
+select from the cycle of the multiply.
 
 Memories
 --------
@@ -155,8 +203,7 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 =============== ======== ============ ============ ================================================
 
 The other units were timed by the same target when they were written, and their figures are
-kept in the README table. ``alr_rec`` has not been timed on the current RTL. An earlier state of
-its loop missed the period by 563 ps.
+kept in the README table. ``alr_rec`` has not been timed alone on the current RTL.
 
 Pipelining for timing
 ---------------------
@@ -173,9 +220,8 @@ pushed and popped together, because the single 6,384-bit array was refused by sy
 Not run
 -------
 
-* The whole design has not completed synthesis, so it has no cell count, no per-unit slack
-  inside ``alr_top`` and no ten worst paths. No failing path of the whole design is known, and
-  none has been fixed.
+* The whole-design run has not been repeated on later RTL, and the failing paths of
+  ``alr_rec`` have not been fixed.
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.

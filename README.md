@@ -99,7 +99,10 @@ on each of its ports. Hold is not meaningful before the clock tree is built.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top`, whole design | not completed | `make synth` |
+| `alr_top`, whole design, 1,456,528 cells, 100 macros | -74.5 ps (175 endpoints in `alr_rec`) | `make synth` |
+| `alr_rec` inside `alr_top` | -74.5 ps | `make synth` |
+| `alr_chroma` inside `alr_top` | +128.3 ps | `make synth` |
+| `alr_se` inside `alr_top` | +228.6 ps | `make synth` |
 | `alr_regs` | +480.5 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd` | +542.8 ps | `make synth SYN_UNIT=cd` |
