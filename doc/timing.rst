@@ -162,14 +162,14 @@ its word (32, 64 or 128 bits). Words are padded to a whole number of macros, and
 not a multiple of 256 words leaves the top of its last bank unused. At MAX_WIDTH 7680 the design
 holds 100 macros.
 
-=================================== ============= =================== =====
-RAM wrapper instance                Words x bits  Macro               Count
-=================================== ============= =================== =====
-``u_fetch/u_rowbuf``, 4 banks       5,760 x 128   ``fakeram_256x128`` 92
-``u_nbr/u_luma``                    480 x 137     ``fakeram_256x128`` 4
-``u_nbr/u_chroma``                  480 x 128     ``fakeram_256x128`` 2
-``u_se/u_read`` (top-row syntax)    480 x 17      ``fakeram7_256x32`` 2
-=================================== ============= =================== =====
+=================================== ==================== =================== =====
+RAM wrapper instance                Words x bits         Macro               Count
+=================================== ==================== =================== =====
+``u_fetch.u_rowbuf``                4 banks, 5,760 x 128 ``fakeram_256x128`` 92
+``u_nbr.u_luma``                    480 x 137            ``fakeram_256x128`` 4
+``u_nbr.u_chroma``                  480 x 128            ``fakeram_256x128`` 2
+``u_se.u_read`` (top-row syntax)    480 x 17             ``fakeram7_256x32`` 2
+=================================== ==================== =================== =====
 
 ``fakeram_256x64`` is listed in ``syn/config.mk`` for narrower words but is not used at
 MAX_WIDTH 7680. Every other array is built from flops. The flow refuses an inferred memory
