@@ -95,8 +95,8 @@ Whole design
 
 ``make synth`` of ``alr_top`` was run on this RTL with the memory of the flow capped at 14 GB by
 ``prlimit --as`` and at nice level 10 on a shared eight-core machine. Synthesis took 2 hours
-37 minutes (2 hours 32 minutes of it in the mapping step, where ABC maps the 69 kept modules one
-at a time) and peaked at 5.1 GB of resident memory.
+32 minutes and peaked at 5.1 GB of resident memory. Most of that time is the mapping by ABC,
+which handles the 69 kept modules one at a time. The timing report took 4 minutes and 3.3 GB.
 
 ======================================= ==============================
 Figure                                  Value
@@ -109,8 +109,7 @@ Clock gates (``ICGx1_ASAP7_75t_R``)     10
 ======================================= ==============================
 
 The worst setup slack is -74.5 ps, with a total negative slack of -3,637.7 ps over 175
-endpoints, all of them in ``alr_rec``. For a unit
-whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``, ``alr_nbr`` and
+endpoints, all of them in ``alr_rec``. For a unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``, ``alr_nbr`` and
 ``alr_se``), the report lists its kept submodules, and the table gives the worst of them.
 
 ============== ============ ===================================================================
