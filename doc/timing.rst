@@ -96,7 +96,7 @@ Whole design
 ``make synth`` of ``alr_top`` was run on this RTL with the memory of the flow capped at 14 GB by
 ``prlimit --as`` and at nice level 10 on a shared eight-core machine. Synthesis took 2 hours
 32 minutes and peaked at 5.1 GB of resident memory. Most of that time is the mapping by ABC,
-which handles the 69 kept modules one at a time. The timing report took 4 minutes and 3.3 GB.
+which handles the 69 kept modules one at a time. The timing report took 4 minutes and 5.3 GB.
 
 ======================================= ==============================
 Figure                                  Value
