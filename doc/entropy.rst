@@ -624,17 +624,6 @@ move its read pointer in any cycle.
 Verification
 ------------
 
-The coder's testbench ``dv/unit/cabac`` reads a bin trace and the expected bytes written by
-``cabac_ref.c``, an independent C coder written step by step from clause 9.3.4 with its own
-copy of the tables. Its (m, n) table was typed from a different source than the generator's,
-and the two agree on all 460 pairs and on both state tables. The trace holds slices with QP 0,
-51 and random values, random contexts with a few strongly skewed ones so that long MPS runs
-occur, bypass runs of 0 to 40, a carry through 150 outstanding bits, which gives a run of zero
-bytes, and a run of 90 outstanding bits resolved to ones. One slice is cut by a flush and one
-by a reset. The testbench sends groups of random size with random gaps, stalls the output,
-checks every byte, slice start, slice end, bin count and bit count, and offers the next group
-in the first cycle after each abort.
-
 The writer's testbench ``dv/unit/nal`` computes the expected stream from the items it sends,
 with its own header writer, escaping and ``cabac_zero_word`` rule, and compares every byte the
 host model reads from the ring. ``dv/tb/alr_axi_wr_ring.sv`` is the AXI subordinate and host
@@ -672,14 +661,8 @@ Reset                Reset with bursts in flight, an item in the first cycle aft
 ================================= ========= ===================================================
 Run                               Result    Notes
 ================================= ========= ===================================================
-``cabac.stall`` (30% stalls)      pass      12 slices, 19,000 bins
-``cabac.stream`` (no stalls)      pass      16 slices, one step per cycle while issuing
-``cabac.slow`` (75% stalls)       pass      10 slices
 ``nal.stall`` (20% stalls)        pass      ffmpeg header check passes
 ``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes
-``cabac_arith.sby induction``     proved    depth 6, about 4 s
-``cabac_arith.sby bmc``           pass      depth 40, under a minute
 ================================= ========= ===================================================
 
-Lint (Verilator ``-Wall`` and slang) and the elaboration checks are clean for both units. The
-one-bin coder has not been synthesized, so its timing at 533 MHz is not yet measured.
+Lint (Verilator ``-Wall`` and slang) and the elaboration checks are clean for the writer.

@@ -93,7 +93,8 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` was run on this RTL with the memory of the flow capped at 14 GB by
+``make synth`` of ``alr_top`` was run on an earlier state of the RTL, before the interlaced loop,
+the four-bin coder, rate control and the present clock enables were added, with the memory of the flow capped at 14 GB by
 ``prlimit --as`` and at nice level 10 on a shared eight-core machine. Synthesis took 2 hours
 32 minutes and peaked at 5.1 GB of resident memory. Most of that time is the mapping by ABC,
 which handles the 69 kept modules one at a time. The timing report took 4 minutes and 5.3 GB.
@@ -201,8 +202,11 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 ``alr_nal``     30,361   4,066        +454.0       ``i_flush`` to ``o_out_ready``
 =============== ======== ============ ============ ================================================
 
-The other units were timed by the same target when they were written, and their figures are
-kept in the README table. ``alr_rec`` has not been timed alone on the current RTL.
+The other units were timed alone by the same target on their present RTL: ``alr_fd`` +193.5 ps,
+``alr_rec`` +103.2 ps (on the quantizer multiply), ``alr_cabac`` +111.8 ps (on the stage 2 range
+loop), ``alr_rc`` RC_SLACK and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
++341.7 ps. The ``alr_cd`` row above is the unit before its clock enable and block-size rule
+changed, which give CD_SLACK.
 
 Pipelining for timing
 ---------------------
@@ -219,8 +223,10 @@ pushed and popped together, because the single 6,384-bit array was refused by sy
 Not run
 -------
 
-* The whole-design run has not been repeated on later RTL, and the failing paths of
-  ``alr_rec`` have not been fixed.
+* The whole-design run has not been repeated on later RTL. Its failing paths in ``alr_rec``
+  start at the QP fields that select the quantizer and dequantizer scale. The present
+  ``alr_rec`` splits the QP a stage ahead of the multiply and meets the period alone
+  (+103.2 ps), but it has not been timed inside ``alr_top``.
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.

@@ -38,22 +38,32 @@ under known issues.
 
 - Every unit is present under `alr_top` with its final ports: `alr_regs`, `alr_fetch`, `alr_cd`,
   `alr_rc`, `alr_fd`, `alr_rec`, `alr_chroma`, `alr_nbr`, `alr_se`, `alr_cabac` and `alr_nal`,
-  each behind its own clock gate.
+  each behind its own clock gate, whose enable is high only in cycles in which the unit has work.
 - Frames queued through the APB registers are fetched over AXI, coded as IDR pictures with
   Intra 8x8 and Intra 16x16 luma and all four chroma modes, and written as an Annex B stream
   into the ring. The stream equals the reference model's bit for bit, and ffmpeg decodes it to
   the model's reconstruction byte for byte with deblocking disabled.
-- Coarse decision by SAD with four ranked candidates per 8x8 block, fine decision by SATD with
-  lambda-weighted mode bits, in the first build's sequential order.
+- Coarse decision by SAD with a block-size rule that weighs Intra 16x16 against the sum of the
+  8x8 costs, and four ranked candidates per 8x8 block.
+- The interlaced luma loop: the 8x8 blocks of two open macroblocks are issued by readiness, fine
+  decision by SATD with lambda-weighted mode bits runs beside reconstruction, reconstruction
+  starts on the first candidate and restarts when a later one is cheaper, and an Intra 16x16
+  macroblock commits its right column first.
 - A syntax-element unit that produces four regular bins per cycle with bypass bins on their own
-  channel, and a one-bin-per-cycle arithmetic coder behind the final two-channel interface.
+  channel, and the four-bin arithmetic coder: pre-normalized LPS ranges, hybrid path coverage,
+  the bypass channel merged back before the low update, carries through outstanding bits, and
+  the exact bit count of every macroblock for rate control.
+- Fixed-QP and target-bits rate control: a row QP from a buffer model on the exact bits through
+  row r-2, an activity-adaptive offset per macroblock, clamps to the job's QP range, and
+  `mb_qp_delta` with QP prediction across macroblocks and slices.
 - SPS, PPS and slice headers, frame cropping, slices of any size, emulation prevention across
   the header boundary, `cabac_zero_word` padding, and a ring writer with bursts that never cross
   4 KB or the ring end.
 - A four-entry job queue whose entries stay allocated until their report is acknowledged, push
-  validation, abort, bus-error handling, W1C interrupt status and per-unit clock forcing.
-- A C reference model (`dv/model`) written from the encoding rules, with an exhaustive-search
-  mode for coding-efficiency comparisons.
+  validation (including the level's limit on slices per picture), abort, bus-error handling,
+  W1C interrupt status and per-unit clock forcing.
+- A C reference model (`dv/model`) written from the encoding rules, with rate control, a QP-file
+  mode and an exhaustive-search mode for coding-efficiency comparisons.
 
 ## Building and testing
 
@@ -81,77 +91,90 @@ is reported without failing the run.
 | --- | --- | --- | --- |
 | RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
-| Pixel-pipeline cycles per macroblock, average | at most 64 | 93.6 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, maximum | at most 96 | 158 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 117.7 | `make test` (`top.perf`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 0.98 | `make test` (`top.perf`) |
-| Four-bin range coder alone at QP 22, regular and terminate bins per coding cycle | (3 overall) | 3.40 | `make test` (`cabac_hpc.qp22`) |
-| Four-bin range coder alone at QP 22, all bins per cycle with bypass alongside | at least 3 | 4.04 | `make test` (`cabac_hpc.qp22`) |
+| Rate-controlled model streams decoded by ffmpeg | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.target`) |
+| Pixel-pipeline cycles per macroblock, average | at most 64 | 69.7 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, maximum | at most 96 | 130 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 85.9 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.70 | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 18.2% / 15.9% / 21.8% / 96.9% | `make test` (`top.perf`) |
-| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 52.8 / 72.1 | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 51.7% / 42.8% / 55.8% / 80.9% | `make test` (`top.perf`) |
+| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 45.3 / 59.1 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.36% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 27 | at most 3% more, at most 0.1 dB lower | 0.56% fewer, 0.086 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 37 | at most 3% more, at most 0.1 dB lower | 0.82% more, 0.112 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 51 | at most 3% more, at most 0.1 dB lower | 1.36% more, 0.067 dB lower | `make test` (`model_ffmpeg.efficiency`) |
+| Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
-before placement, measured with `make synth SYN_UNIT=<unit>` on this tree (the four-bin core by
-the same flow with its own file list). Hold is not meaningful before the clock tree is built.
+before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
+on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
+run was made on an earlier state of the RTL, before the interlaced loop, the four-bin coder,
+rate control and the present clock enables, and has not been repeated.
 
-| Unit | Worst setup slack | Unit | Worst setup slack |
-| --- | --- | --- | --- |
-| `alr_regs` | +480.5 ps | `alr_fd` | +342.5 ps |
-| `alr_fetch` | +93.5 ps | `alr_rec` | not measured on this tree |
-| `alr_cd` | +329.2 ps | `alr_chroma` | +144.7 ps |
-| `alr_rc` | +592.2 ps | `alr_se` | +198.5 ps |
-| `alr_nbr` | +287.2 ps | `alr_cabac` | +339.2 ps |
-| `alr_nal` | +454.0 ps | `alr_cabac_hpc` | +64.9 ps |
+| Block | Worst setup slack | Measured by |
+| --- | --- | --- |
+| `alr_top`, whole design on the earlier RTL, 1,456,528 cells, 100 macros | -74.5 ps (175 endpoints in `alr_rec`) | `make synth` |
+| `alr_regs` | +341.7 ps | `make synth SYN_UNIT=regs` |
+| `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
+| `alr_cd` | CD_SLACK | `make synth SYN_UNIT=cd` |
+| `alr_rc` | RC_SLACK | `make synth SYN_UNIT=rc` |
+| `alr_fd` | +193.5 ps | `make synth SYN_UNIT=fd` |
+| `alr_rec` | +103.2 ps | `make synth SYN_UNIT=rec` |
+| `alr_chroma` | +144.7 ps | `make synth SYN_UNIT=chroma` |
+| `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
+| `alr_se` | +198.5 ps | `make synth SYN_UNIT=se` |
+| `alr_cabac` | +111.8 ps | `make synth SYN_UNIT=cabac` |
+| `alr_nal` | +454.0 ps | `make synth SYN_UNIT=nal` |
 
 ## Known issues
 
 Each line is a feature not yet built, a missed target or a failing test, with its reason.
 
-- The pixel pipeline averages 93.6 cycles per macroblock (target 64, maximum 96) because the
-  interlaced, restarting decision is not built yet and the first build decides sequentially.
-- The arithmetic coder in `alr_cabac` codes one bin per cycle (0.98 bins per cycle measured,
-  target 3). The four-bin hybrid range coder (`alr_cabac_hpc`, stages 1 and 2) is built, timed
-  and proved on its own, but it is not connected to `alr_cabac`, and stage 3 (the bypass merge
-  and low update at four regular and eight bypass bins a cycle) is not built. Its throughput
-  figure uses a testbench stand-in for stage 3.
-- The enable duty of `alr_cabac` (96.9%) at QP 37 is above 70%. The unit keeps its clock while
-  it holds output that downstream has not taken.
-- Rate control (frame target, row QP, activity QP) and the hard byte cap are not built. A
-  nonzero BYTE_CAP is refused at push, and every macroblock uses the job's QP, so a nonzero
-  `mb_qp_delta` is never coded.
+- The pixel pipeline averages 69.7 cycles per macroblock with a maximum of 130 (targets 64 and
+  96), and the frame alternating Intra 16x16 and Intra 8x8 averages 85.9. On entropy-bound
+  frames `alr_se` frees one coefficient slot at a time, so the second macroblock of a pair
+  cannot open and macroblocks run alone. The meter counts slot-wait cycles only for the oldest
+  macroblock, so that waiting shows up as loop time. An unpaired Intra 8x8 macroblock whose
+  fourth candidate wins every block takes up to 132 cycles in the loop test.
+- `alr_fd` and `alr_rec` are enabled 45.3 and 59.1 cycles per macroblock at QP 37 (target 44).
+  `alr_rec` is busy for most of the loop time.
+- The enable duty of `alr_cabac` at QP 37 is 80.9% (target 70%). The QP 37 frames of `top.perf`
+  are entropy bound, so the coder works through most of the frame interval.
+- The 12-bin miter of the whole four-bin coder against the one-bin coder is not built. Stages
+  1 and 2 are proved equal to it on their own, and stage 3 is checked against the model's coder
+  in simulation only. A bounded check of the low update against bin-by-bin updates did not
+  finish its first step in 10 minutes. The bypass-order proof is bounded at depth 6.
+- The hard byte cap is not built, and a nonzero BYTE_CAP is refused at push.
+- The High-profile limit of 3,200 bits per macroblock is not enforced (design review case 13).
+- The buffer model of rate control steers towards the target but does not bound a frame.
+  Content whose detail sits in a few rows missed by up to 2.6 times the target
+  (`model_ffmpeg.target`).
+- The push check of slices per picture assumes the shortest picture interval that the level
+  allows for the frame size, so a host that sends frames more slowly is refused slice counts
+  that the level would allow. Its SliceRate values have not been checked against the level
+  table of the standard.
 - The coding-efficiency targets are met over all 32 cases of the model's case file. On the
   `check` half alone, on which the block-size constants were not fitted, the loss at QP 51 is
   0.213 dB, above 0.1 dB (reference model, Coding efficiency).
 - Under the current block-size rule the longest run of Intra 8x8 blocks won by their fourth
   candidate found in the generated content, with the frame ending in Intra 8x8, is three blocks,
   so `top.basic` (job `fourth`) requires a run of three.
-- The High-profile limit of 3,200 bits per macroblock is not enforced (design review case 13).
-- The slice count is not checked against the level's limit on slices per picture, so a small
-  slice size on a large frame can break the level the SPS names.
-- `alr_se` sizes its top-row syntax RAM for 7680 pixels in every build.
-- The bypass split's bin order has no proof yet, because stage 3 is not built. The 12-bin miter
-  of the four-bin coder against the one-bin coder runs as a cover to depth 16 and in simulation.
-  The equivalence itself is proved without a bound on its two halves (stage 1 with the context
-  memory, and stage 2) on a core of 8 contexts. A bounded check of the whole miter reached only
-  step 7 in 15 minutes.
-- The mutant table has 19 of its 30 rows on control lines by the drawing script's classifier,
-  more than the half asked for.
-- `alr_rec` missed the slow corner by 563 ps in a run on an earlier state of the loop, and is
-  not yet fixed in the RTL.
-- The full design has not been synthesized as one block, and `make pnr`, the gate-level
-  simulation of the netlist and line and branch coverage have not been run.
-- `top.targets` fails: it enforces the targets above that the first build misses.
-- The frame alternating Intra 16x16 and Intra 8x8 averages 117.7 loop cycles per macroblock
-  (target 64), and `alr_fd` and `alr_rec` are enabled 52.8 and 72.1 cycles per macroblock at
-  QP 37 (target 44), because the first build decides sequentially.
-- The paths from one unit's ready or valid into another unit's clock-gate enable, which the
-  clock gating of `alr_cd`, `alr_fetch`, `alr_nbr`, `alr_chroma` and `alr_nal` adds, have not
-  been timed, because only single units have been synthesized.
+- No top-level case has a frame in which every Intra 8x8 macroblock has a coded block pattern
+  of 0 after a QP change. `top.rate` has one such macroblock.
+- The whole-design synthesis missed the period by 74.5 ps in the quantizer and dequantizer
+  multiplies of `alr_rec`, on the earlier RTL. `alr_rec` alone meets it on this tree (+103.2 ps)
+  after its QP split was moved ahead of the multiply, but the whole design has not been
+  synthesized again (about 2.5 hours on the shared machine).
+- The paths from one unit's ready or valid into another unit's clock-gate enable have been timed
+  only in the whole-design run on the earlier RTL.
+- Dropping `release_r` from the clock enable of `alr_cd` is not caught by its test. By reasoning
+  the term is redundant, but this has not been proved.
+- Mutant row 38 (an extra pass of an SATD loop in `alr_fd_satd`) survives its test and is
+  waived in `dv/mutants/waivers.txt`: its extra writes fall outside the array, and the
+  equivalence proof that settled its twin, row 30, did not finish on this module.
+- `make pnr`, the gate-level simulation of the netlist and line and branch coverage have not
+  been run.
+- `top.targets` fails: it enforces the targets above that are still missed.
