@@ -85,8 +85,10 @@ synth:
 	  sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/sta_wc.txt 2>&1
 	grep -E "^(wns|tns|worst slack|block|path|macro|ram) " $(SYN_DIR)/sta_wc.txt
 	stat=$(SYN_DIR)/reports/asap7/alr_$(SYN_UNIT)/base/synth_stat.txt
-	sed -n '/=== design hierarchy ===/,$$p' $$stat | grep -m1 -E "^ +[0-9]+ +[0-9.E+]+ cells$$"
-	grep "Chip area for top module" $$stat
+	# a unit small enough to be flattened has no hierarchy section and names its own module
+	sed -n '/=== design hierarchy ===/,$$p' $$stat | grep -m1 -E "^ +[0-9]+ +[0-9.E+]+ cells$$" \
+	  || grep -m1 -E "^ +[0-9]+ +[0-9.E+]+ cells$$" $$stat
+	grep "Chip area for top module" $$stat || grep "Chip area for module '.alr_$(SYN_UNIT)'" $$stat
 
 coverage: $(if $(wildcard dv/model/Makefile),model)
 	dv/bin/coverage $(UNIT_TESTS)
