@@ -204,9 +204,9 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 
 The other units were timed alone by the same target on their present RTL: ``alr_fd`` +193.5 ps,
 ``alr_rec`` +103.2 ps (on the quantizer multiply), ``alr_cabac`` +111.8 ps (on the stage 2 range
-loop), ``alr_rc`` RC_SLACK and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
+loop), ``alr_rc`` +62.1 ps and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
 +341.7 ps. The ``alr_cd`` row above is the unit before its clock enable and block-size rule
-changed, which give CD_SLACK.
+changed, which give +329.2 ps on the path into its ``o_busy`` output.
 
 Pipelining for timing
 ---------------------

@@ -119,8 +119,8 @@ rate control and the present clock enables, and has not been repeated.
 | `alr_top`, whole design on the earlier RTL, 1,456,528 cells, 100 macros | -74.5 ps (175 endpoints in `alr_rec`) | `make synth` |
 | `alr_regs` | +341.7 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
-| `alr_cd` | CD_SLACK | `make synth SYN_UNIT=cd` |
-| `alr_rc` | RC_SLACK | `make synth SYN_UNIT=rc` |
+| `alr_cd` | +329.2 ps | `make synth SYN_UNIT=cd` |
+| `alr_rc` | +62.1 ps | `make synth SYN_UNIT=rc` |
 | `alr_fd` | +193.5 ps | `make synth SYN_UNIT=fd` |
 | `alr_rec` | +103.2 ps | `make synth SYN_UNIT=rec` |
 | `alr_chroma` | +144.7 ps | `make synth SYN_UNIT=chroma` |
