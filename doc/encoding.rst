@@ -474,13 +474,113 @@ Macroblock layer, so an Intra 8x8 macroblock whose coded block pattern is 0 keep
 All its levels are zero, so its reconstruction is the prediction, whichever of the two values is
 used.
 
+Byte cap
+--------
+
+A job with a nonzero BYTE_CAP ``C`` guarantees that the frame puts at most ``C`` bytes into the
+ring. The frame's bytes are every byte it writes: SPS and PPS, every slice NAL unit, start codes,
+emulation prevention bytes and ``cabac_zero_word`` padding. Macroblocks are decided in raster
+order ``n = 0 .. N - 1`` (``N`` the frame's macroblocks). Each is coded either in full, as
+every rule above says, or in the reduced form. Once one macroblock of a frame is reduced,
+every later macroblock of that frame is reduced too. The cap holds no state across frames.
+
+Reduced form
+~~~~~~~~~~~~
+
+A reduced macroblock has QP 51 and is coded as Intra 16x16 with prediction mode DC (2),
+chroma mode DC (0) and every luma and chroma level zero, whatever coarse decision, fine
+decision and rate control chose. Its prediction is formed as for any macroblock, and its
+reconstruction is that prediction. It codes ``mb_qp_delta`` as 51 minus ``QP_pred`` (wrapped as
+under Macroblock layer), so the next macroblock predicts from 51, and a slice whose first
+macroblock is reduced has slice QP 51. The adaptive-quantization average and the row QP are
+computed as if the macroblock were not reduced (they use activities and exact bit counts only).
+
+Count at a macroblock boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each macroblock ``j`` the encoder forms, at the end of ``j`` (after its
+``end_of_slice_flag`` and, for the last macroblock of a slice, after the flush), four numbers
+that depend only on the stream:
+
+* ``P(j)`` is the number of bits the arithmetic coder has put since the slice start, not
+  counting the first bit dropped by ``firstBitFlag`` (outstanding bits not included), and
+  ``K(j) = floor(P(j) / 8)`` the number of complete bytes of the slice data. For the last
+  macroblock of a slice ``K(j)`` is every byte of the slice data, the byte holding the stop bit
+  included.
+* ``A(j)`` is the number of frame bytes up to and including slice data byte ``K(j) - 1`` of
+  ``j``'s slice: the SPS, the PPS, every earlier slice NAL unit, this slice's start code, NAL
+  header and slice header, its first ``K(j)`` data bytes, and every emulation prevention byte
+  inserted before any of these. A ``03`` inserted in front of data byte ``K(j)`` belongs to the
+  count of a later macroblock.
+* ``T(j) = B(j) - 8 * K(j)`` when ``j`` is not the last macroblock of its slice, and 0 when it
+  is, with ``B(j)`` as under Bits per macroblock: the bits of the slice through ``j`` not yet in
+  a complete byte (up to seven put bits and the outstanding bits).
+* ``E(j) = 3 * G(j) - 32 * X(j)``, where ``G(j)`` counts the bins (regular, bypass and
+  terminate) of the frame through ``j`` and ``X(j)`` is ``A(j)`` less the SPS and PPS NAL units
+  and less four bytes for the start code of each slice counted: the ``NumBytesInNALunit`` of the
+  bin limit under Parameter sets and headers, over the bytes counted.
+
+Constants
+~~~~~~~~~
+
+========= ========== ==========================================================================
+Name      Value      Meaning
+========= ========== ==========================================================================
+``D``     16         Lag of the count, in macroblocks
+``FB``    3200       Bits of a macroblock in full (the macroblock limit under Macroblock size)
+``GF``    9600       Bins of a macroblock in full: at most 6,400 regular bins from the syntax,
+                     a bypass bin per bit, and two terminate bins
+``RB``    64         Bits of a reduced macroblock whose ``mb_qp_delta`` is 0: eight regular
+                     bins of at most 6 bits, a terminate bin of at most 1, and the flush
+``GR``    10         Bins of a reduced macroblock whose ``mb_qp_delta`` is 0
+``QB``    320        Extra bits of the one reduced macroblock that codes a nonzero
+                     ``mb_qp_delta`` (52 more regular bins of at most 6 bits)
+``QG``    52         Extra bins of that macroblock
+``HB``    20         Bytes of a slice's start code, NAL header and slice header with its
+                     alignment and emulation prevention
+``PS``    64         Bytes of the SPS and the PPS with their start codes
+========= ========== ==========================================================================
+
+A regular bin adds at most 6 to ``B`` (a renormalization after the smallest LPS range of 6), a
+bypass bin exactly 1, a terminate bin 0 at most 1 and the end of a slice at most 10 with the
+flush. ``n`` raw bytes get at most ``ceil(n / 2)`` emulation prevention bytes, whatever came
+before them.
+
+Decision
+~~~~~~~~
+
+Macroblocks ``n < D`` are coded in full. Macroblock ``n >= D`` is reduced when an earlier one of
+the frame was, and otherwise when ``max(BX, BG) > C`` with ``j = n - D``, ``R = N - 1 - n``
+macroblocks after ``n``, ``Q`` the number of slices whose first macroblock is after ``j``, and::
+
+    LB = D * FB + R * RB + QB
+    LG = D * GF + R * GR + QG
+    BX = A(j) + ((3 * (T(j) + LB) + 15) >> 4) + 2 * (Q + 1) + HB * Q
+    BG = A(j) + 4 * Q + 4 + ((E(j) + 3 * LG - 288 * N) >> 5)
+
+The shift in ``BG`` is arithmetic on a signed value. ``BX`` bounds the frame's bytes without
+padding if ``n`` and the ``D - 1`` macroblocks before it take ``FB`` bits and every later one is
+reduced: the complete bytes counted exactly, the rest at 3/2 of its raw bytes with one byte of
+rounding per slice, and the headers of the slices still to start. ``BG`` bounds the same bytes
+with the ``cabac_zero_word`` padding that the bin limit can force, since a picture's slice bytes
+with padding are at most ``max(X, (3 * bins - 288 * N) / 32 + 3)``. Suppose ``m`` is the last
+macroblock coded in full. Its decision covered every later one as reduced, and every one up to
+``m - D`` exactly, so the frame stays within ``C``. Macroblock ``m < D`` is covered by the push
+floor.
+
+Push floor
+~~~~~~~~~~
+
+A push with a nonzero BYTE_CAP is refused when ``C`` is below the floor, the decision bound
+before any macroblock is coded: ``max(BX, BG)`` with ``A = PS``, ``T = 0``, ``E = 0``, ``Q`` the
+job's slice count ``ceil(N / S)``, and ``D`` replaced by ``min(D, N)`` in ``LB`` and ``LG``
+(``R = N - min(D, N)``). A BYTE_CAP of 0 means no cap.
+
+The frame's report has the status FRAME_CAP_REACHED when at least one of its macroblocks was
+reduced, and FRAME_COMPLETE otherwise.
+
 Rules not yet in force
 ----------------------
-
-The hard byte cap is specified when it is built. Two rules are already fixed for it. The byte
-count that the cap uses must include the emulation prevention bytes, at a macroblock boundary
-defined with the cap. The push-time floor and the reserve must allow for the growth that
-emulation prevention causes in the reduced macroblocks, up to 3/2 of their raw bytes.
 
 High profile limits a macroblock to 3,200 bits (128 + RawMbBits for 8-bit 4:2:0). At very low
 QP on noise the levels can exceed this. A per-block bound on levels before dequantization, which

@@ -29,6 +29,11 @@ module alr_nal
     output frame_report_t o_report,
     output logic          o_write_error,
 
+    output logic                       o_cap_valid,
+    input  logic                       i_cap_ready,
+    output cap_count_t                 o_cap,
+    input  logic       [JOB_SLOTS-1:0] i_cap_reached,
+
     output logic                   o_awvalid,
     input  logic                   i_awready,
     output logic [   AXI_ID_W-1:0] o_awid,
@@ -405,6 +410,12 @@ module alr_nal
       .i_bid         (i_bid),
       .i_bresp       (i_bresp)
   );
+
+  // the stream count for the byte cap is not produced yet (encoding rules, Byte cap)
+  logic unused_cap;
+  assign o_cap_valid = 1'b0;
+  assign o_cap = '0;
+  assign unused_cap = ^{i_cap_ready, i_cap_reached};
 
   // the fill position restarts from the committed pointer once the abort has drained
   assign sync = i_flush && drained;

@@ -272,6 +272,17 @@ package alr_pkg;
     logic [MB_BITS_W-1:0] bits;
   } mb_bits_t;
 
+  // stream count at the end of one macroblock, from the bitstream writer to rate control
+  // (encoding rules, Byte cap: A(j), T(j) and E(j))
+  localparam int unsigned CAP_EXCESS_W = 40;
+  typedef struct packed {
+    logic [JOB_W-1:0]               job;
+    logic [MB_ADDR_W-1:0]           mb_addr;
+    logic [31:0]                    bytes;
+    logic [31:0]                    tail;
+    logic signed [CAP_EXCESS_W-1:0] excess;
+  } cap_count_t;
+
   // per-frame report from the bitstream writer
   typedef struct packed {
     logic [JOB_W-1:0] job;

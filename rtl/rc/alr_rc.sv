@@ -1,22 +1,26 @@
 module alr_rc
   import alr_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_flush,
-    output logic                     o_idle,
-    output logic                     o_busy,
-    input  job_t     [JOB_SLOTS-1:0] i_jobs,
-    input  logic                     i_mb_valid,
-    output logic                     o_mb_ready,
-    input  cd_mb_t                   i_mb,
-    output logic                     o_fd_valid,
-    input  logic                     i_fd_ready,
-    output logic                     o_chroma_valid,
-    input  logic                     i_chroma_ready,
-    output loop_mb_t                 o_mb,
-    input  logic                     i_bits_valid,
-    input  mb_bits_t                 i_bits
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_flush,
+    output logic                       o_idle,
+    output logic                       o_busy,
+    input  job_t       [JOB_SLOTS-1:0] i_jobs,
+    input  logic                       i_mb_valid,
+    output logic                       o_mb_ready,
+    input  cd_mb_t                     i_mb,
+    output logic                       o_fd_valid,
+    input  logic                       i_fd_ready,
+    output logic                       o_chroma_valid,
+    input  logic                       i_chroma_ready,
+    output loop_mb_t                   o_mb,
+    input  logic                       i_bits_valid,
+    input  mb_bits_t                   i_bits,
+    input  logic                       i_cap_valid,
+    output logic                       o_cap_ready,
+    input  cap_count_t                 i_cap,
+    output logic       [JOB_SLOTS-1:0] o_cap_reached
 );
 
   localparam int unsigned DEPTH = 2;
@@ -446,6 +450,12 @@ module alr_rc
       row_qp_new = QP_W'(row_qp_sum);
     end
   end
+
+  // the byte cap is not decided yet (encoding rules, Byte cap): counts are taken and dropped
+  logic unused_cap;
+  assign o_cap_ready = 1'b1;
+  assign o_cap_reached = '0;
+  assign unused_cap = ^{i_cap_valid, i_cap};
 
   assign o_idle = !one_valid_r && !two_valid_r && (count == '0) && !sums_push_r
       && (sums_count == '0) && (stage_valid_r == '0);

@@ -109,7 +109,11 @@ module tb_rc;
       .i_chroma_ready(chroma_ready),
       .o_mb          (out_mb),
       .i_bits_valid  (bits_valid),
-      .i_bits        (bits)
+      .i_bits        (bits),
+      .i_cap_valid   (1'b0),
+      .o_cap_ready   (),
+      .i_cap         ('0),
+      .o_cap_reached ()
   );
 
   initial begin
