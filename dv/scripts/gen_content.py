@@ -72,6 +72,13 @@ def stripes(width, height, frame, rng):
     return np.where((x // 16) % 2 == 0, falling, rising)
 
 
+def slopes(width, height, frame, rng):
+    x = np.arange(width)
+    rise = np.cumsum(np.where((x // 16) % 2 == 0, 1, 3))
+    folded = (rise + 88) % 384
+    return np.tile(32 + np.where(folded > 192, 384 - folded, folded), (height, 1))
+
+
 def flat(level):
     def pattern(width, height, frame, rng):
         return np.full((height, width), level)
@@ -107,6 +114,7 @@ NUMPY = {
     "mbmix": (macroblock_mix, flat(128), checker),
     "blocks": (block_levels, flat(128), flat(128)),
     "stripes": (stripes, flat(128), flat(128)),
+    "slopes": (slopes, flat(128), flat(128)),
 }
 
 CONTENTS = tuple(NUMPY) + LAVFI
