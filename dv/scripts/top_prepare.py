@@ -276,6 +276,27 @@ def terminate_groups(job_dir):
     return residues, slice_ends
 
 
+def dense_ends(job_dir):
+    """Slice-ending terminate bins that follow four regular bins on the regular channel, where
+    bypass bins in between do not count, by the slice's count of regular and terminate bins
+    modulo 4 at that point."""
+    residues = [0] * 4
+    run = count = 0
+    for line in open(os.path.join(job_dir, "bins_0.txt")):
+        item = line.split()
+        if item[0] == "S":
+            run = count = 0
+        elif item[0] == "R":
+            run += 1
+            count += 1
+        elif item[0] == "T":
+            if run >= 4 and item[1] == "1":
+                residues[count % 4] += 1
+            run = 0
+            count += 1
+    return residues
+
+
 def qp_changes(rows):
     """Intra 8x8 macroblocks with cbp 0 quantized with another QP than the macroblock before
     them in the slice, whether every intra 8x8 macroblock has cbp 0, and the slices whose QP
@@ -288,7 +309,7 @@ def qp_changes(rows):
     return after_change, all_zero, slice_changes
 
 
-def check_requirements(job, job_dir, stream, rows, zero_words):
+def check_requirements(job, job_dir, stream, rows, zero_words, ring):
     notes = [f"{sum(r[10] for r in rows)} intra 16x16", f"fourth run {fourth_run(rows)}",
              "rank wins " + "/".join(map(str, rank_wins(rows))),
              f"{type_changes(rows)} type changes"]
@@ -322,6 +343,34 @@ def check_requirements(job, job_dir, stream, rows, zero_words):
                                 f"{value} wanted with every residue and a slice end")
             notes.append("terminate after four regular bins " + "/".join(map(str, residues))
                          + f", {slice_ends} ending a slice")
+        elif key == "dense_end":
+            residues = dense_ends(job_dir)
+            if sum(residues) < value or min(residues) == 0:
+                raise CaseError(f"job {job['name']}: slice ends after four regular bins by "
+                                f"count modulo 4 {residues}, {value} wanted with every residue")
+            notes.append("slice ends after four regular bins " + "/".join(map(str, residues)))
+        elif key in ("wrap_in_padding", "wrap_after_padding"):
+            offset, size = ring
+            if offset is None:
+                raise CaseError(f"job {job['name']}: ring offset unknown after an abort or reset")
+            end = offset + len(stream)
+            first = end - 3 * zero_words
+            if key == "wrap_in_padding":
+                wraps = zero_words > 0 and (end - 1) // size * size > first
+            else:
+                wraps = zero_words > 0 and end % size == 0
+            if not wraps:
+                raise CaseError(f"job {job['name']}: padding at ring offsets {first} to {end} "
+                                f"of a {size}-byte ring does not meet {key}")
+            notes.append(f"padding at ring offsets {first % size} to {end % size}")
+        elif key == "i8_cbp0_all":
+            after_change, all_zero, _ = qp_changes(rows)
+            if after_change < value or not all_zero:
+                raise CaseError(f"job {job['name']}: {after_change} intra 8x8 macroblocks at "
+                                f"cbp 0 after a qp change, {value} wanted, every intra 8x8 "
+                                f"macroblock at cbp 0: {all_zero}")
+            notes.append(f"every intra 8x8 macroblock at cbp 0, {after_change} after a qp "
+                         "change")
         elif key == "i8_cbp0":
             after_change, all_zero, _ = qp_changes(rows)
             if after_change < value:
@@ -367,11 +416,12 @@ def prepare_case(name, out, model):
     level = 62
     index = 0
     jobs = {}
+    ring_offset, ring_size = 0, RING_SIZE
 
     for keyword, fields in read_case(name):
         if keyword == "ring":
-            commands.append(f"ring {number(fields.get('base', hex(RING_BASE)))} "
-                            f"{number(fields.get('size', hex(RING_SIZE)))}")
+            ring_offset, ring_size = 0, number(fields.get("size", hex(RING_SIZE)))
+            commands.append(f"ring {number(fields.get('base', hex(RING_BASE)))} {ring_size}")
         elif keyword == "level":
             level = number(fields["value"])
             commands.append(f"level {level}")
@@ -432,7 +482,10 @@ def prepare_case(name, out, model):
                     raise CaseError(f"{name}: model reported {nbytes} bytes, wrote {len(stream)}")
                 rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
                 mb_bits = sum(r[48] for r in rows)
-                notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]))
+                notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]),
+                                           (ring_offset, ring_size))
+                if ring_offset is not None:
+                    ring_offset += nbytes
                 if mbs > 1 and type_changes(rows) == mbs - 1:
                     flags |= JOB_ALTERNATING
                 summary = (f"{nbytes} bytes, {bins} bins, {line['zero_words']} zero words, "
@@ -474,6 +527,7 @@ def prepare_case(name, out, model):
             mode = modes[0]
             commands.append(f"{keyword} {EVENT_MODES[keyword].index(mode)} "
                             f"{number(fields[mode])}")
+            ring_offset = None
             if keyword == "reset":
                 idr = 0
         elif keyword == "read_error":
@@ -483,8 +537,10 @@ def prepare_case(name, out, model):
             low = luma_addr + 16 * row * luma_stride
             high = min(low + 16 * luma_stride, luma_addr + height * luma_stride)
             commands.append(f"read_error {low} {high}")
+            ring_offset = None
         elif keyword == "write_error":
             commands.append("write_error")
+            ring_offset = None
         else:
             raise CaseError(f"{name}: unknown statement {keyword}")
 
