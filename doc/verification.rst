@@ -161,23 +161,32 @@ then alternating). The model reads NV12 with a stride equal to the width, and th
 places the frame into the read memory with the job's strides. A requirement that the trace does
 not show fails the prepare step, so a case cannot silently lose what it was written for:
 
-================= =================================================================================
-Requirement       The model's trace must show
-================= =================================================================================
-``last_i8``       The last macroblock of the frame is Intra 8x8
-``fourth:N``      N consecutive 8x8 blocks in coding order won by their fourth candidate
-``alternate:N``   N changes between Intra 16x16 and Intra 8x8 from one macroblock to the next
-``ranks:N``       At least N 8x8 blocks won by the candidate of each rank, first to fourth
-``carry:N``       A carry through at least N outstanding bits whose bytes lie within one byte of
-                  an emulation prevention byte
-``terminate:N``   At least N terminate bins that directly follow four regular bins, with every
-                  value of the slice's regular and terminate bin count modulo 4 and at least one
-                  of them ending a slice
-``zero_words:N``  At least N ``cabac_zero_word`` in the stream
-``i8_cbp0:N``     At least N Intra 8x8 macroblocks with a coded block pattern of 0 are quantized
-                  with another QP than the macroblock before them in the slice
-``slice_qp:N``    At least N slices whose QP differs from the slice before
-================= =================================================================================
+======================== ===========================================================================
+Requirement              The model's trace must show
+======================== ===========================================================================
+``last_i8``              The last macroblock of the frame is Intra 8x8
+``fourth:N``             N consecutive 8x8 blocks in coding order won by their fourth candidate
+``alternate:N``          N changes between Intra 16x16 and Intra 8x8 from one macroblock to the next
+``ranks:N``              At least N 8x8 blocks won by the candidate of each rank, first to fourth
+``carry:N``              A carry through at least N outstanding bits whose bytes lie within one byte
+                         of an emulation prevention byte
+``terminate:N``          At least N terminate bins that directly follow four regular bins, with
+                         every value of the slice's regular and terminate bin count modulo 4 and at
+                         least one of them ending a slice
+``zero_words:N``         At least N ``cabac_zero_word`` in the stream
+``dense_end:N``          At least N ``end_of_slice_flag`` bins of value 1 that follow four regular
+                         bins on the regular channel (bypass bins between them allowed), with every
+                         value of the slice's regular and terminate bin count modulo 4
+``wrap_in_padding``      The ring end falls inside the frame's ``cabac_zero_word`` padding, with at
+                         least one padding byte on each side of it
+``wrap_after_padding``   The frame ends with ``cabac_zero_word`` padding exactly at the ring end
+``i8_cbp0:N``            At least N Intra 8x8 macroblocks with a coded block pattern of 0 are
+                         quantized with another QP than the macroblock before them in the slice
+``slice_qp:N``           At least N slices whose QP differs from the slice before
+``i8_cbp0_all:N``        Every Intra 8x8 macroblock of the frame has a coded block pattern of 0, and
+                         at least N of them are quantized with another QP than the macroblock before
+                         them in the slice
+======================== ===========================================================================
 
 The carry requirement is found by encoding the bin trace again in the script, checking the
 result against the model's slice data, and locating the emulation prevention bytes in the
@@ -186,19 +195,22 @@ model's NAL units.
 Variants and cases
 ------------------
 
-================ ========= ================ ===================================================
-Variant          MAX_WIDTH READ_OUTSTANDING Cases
-================ ========= ================ ===================================================
-``top.basic``    7680      8                single, queue, content, wide
-``top.narrow``   1920      2                crop, slices, narrow, hd, width_limit
-``top.errors``   7680      4                ring_full, reset, bus_errors, decision
-``top.loop``     7680      8                ranks, mixed
-``top.entropy``  7680      8                entropy
-``top.slow``     7680      8                slow
-``top.rate``     7680      8                rate
-``top.perf``     7680      8                throughput
-``top.targets``  7680      8                throughput, with the targets enforced
-================ ========= ================ ===================================================
+===================== ========= ================ ===================================================
+Variant               MAX_WIDTH READ_OUTSTANDING Cases
+===================== ========= ================ ===================================================
+``top.basic``         7680      8                single, queue, content, wide
+``top.narrow``        1920      2                crop, slices, narrow, hd, width_limit
+``top.errors``        7680      4                ring_full, reset, bus_errors, decision
+``top.loop``          7680      8                ranks, mixed
+``top.entropy``       7680      8                entropy
+``top.slow``          7680      8                slow
+``top.rate``          7680      8                rate
+``top.perf``          7680      8                throughput
+``top.targets``       7680      8                throughput, with the targets enforced
+``top.coder``         7680      4                coder, slice_reset
+``top.qp``            7680      8                qp
+``top.rate_accuracy`` 7680      8                rate_accuracy
+===================== ========= ================ ===================================================
 
 =============== ======================================================================================
 Case            Contents
@@ -248,6 +260,20 @@ rate            Target-bits mode on ramps, noise, edges and ``mandelbrot``, each
                 targets, an Intra 8x8 macroblock with a coded block pattern of 0 right after a QP
                 change from adaptive quantization, and slices of one macroblock whose QP changes
                 from slice to slice
+coder           Noise at QP 12 to 22 in slices of 1, 2, 3, 5 and 7 macroblocks, whose slices end
+                right after four regular bins at every alignment, ``edges`` at QP 51 in slices of
+                one macroblock, a frame whose ``cabac_zero_word`` padding is split by the end of a
+                4 KB ring, and one whose padding ends exactly at the ring end
+slice_reset     A reset after 13 macroblocks of a frame of one-macroblock slices with a second job
+                queued, a reset with write bursts in flight on noise slices, and an abort after 9
+                macroblocks of one-macroblock slices under rate control, each followed by the
+                same frame, which must encode correctly
+qp              Frames of ``slopes`` 16 pixels wide in which every macroblock is Intra 8x8 with a
+                coded block pattern of 0 while the row QP steps up, a 256x96 frame in which
+                adaptive quantization changes the QP before 61 such macroblocks, and slices of one
+                macroblock with a QP change at every slice edge
+rate_accuracy   Target-bits mode on every content of the model's target cases (ramps, noise,
+                edges, ``mandelbrot``, ``testsrc2`` and ``smptebars``), each at three targets
 =============== ======================================================================================
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
@@ -256,7 +282,7 @@ build is covered by a frame one macroblock row high. The slow case runs the same
 latencies several times longer than the block is sized for, because nothing in the design may
 depend on the clock rate.
 
-Three NumPy patterns of ``gen_content.py`` were written for these cases:
+Four NumPy patterns of ``gen_content.py`` were written for these cases:
 
 * ``mbmix`` alternates a flat macroblock and one of vertical stripes 6 pixels wide, shifted from
   one macroblock row to the next, by macroblock address, so the two luma types alternate in
@@ -265,11 +291,34 @@ Three NumPy patterns of ``gen_content.py`` were written for these cases:
   without residual, so their last bins before ``end_of_slice_flag`` are regular.
 * ``stripes`` alternates macroblock columns of diagonal stripes of two amplitudes, whose
   activity makes adaptive quantization change the QP from one macroblock to the next.
+* ``slopes`` is constant down each column, with a horizontal slope of 1 and 3 levels per pixel in
+  alternate macroblock columns, folded back at 32 and 224, and flat chroma. Below the first
+  macroblock row, vertical Intra 8x8 prediction matches it except at the folds, so a frame coded
+  with a QP field of 0 and a QP_MIN of 40 or more chooses Intra 8x8 in nearly every macroblock
+  and quantizes every level below the first row to 0. The first macroblock of a row is centered
+  on 128, so a frame one macroblock wide also has no residual in its first row.
 
-The rate case prints each frame's size in bits, its macroblock bits in the model and its
-target. A terminate bin after four regular bins is the case in which the four-bin coder can
-have a whole group in flight when the slice ends. Which group boundaries the coder forms
-depends on the bins, so the case covers every alignment of the count.
+The rate and rate_accuracy cases print each frame's size in bits as the ring received it,
+its macroblock bits in the model and its target. The rate_accuracy targets are the model's
+target cases in bits per macroblock times the frame's macroblocks (``smptebars`` takes its
+macroblock bits in the model at fixed QP 22, 32 and 42), and no limit applies to the result.
+
+In the qp case the block size is chosen with the lambda of the QP field (0), while every
+macroblock is quantized at QP_MIN or above, so Intra 8x8 wins without residual. With a coded
+block pattern of 0 no ``mb_qp_delta`` is sent, so the decoder keeps QP_pred while the encoder
+has quantized with another QP. The target of 50 bits raises the row QP at the fifth and at the
+seventh macroblock row.
+
+A terminate bin after four regular bins is the case in which the four-bin coder can have a
+whole group in flight when the slice ends. Which group boundaries the coder forms depends on
+the bins, so the cases cover every alignment of the count. On noise the last bin before
+``end_of_slice_flag`` is a bypass sign, so the coder case counts the regular channel alone.
+
+The bin limit of the encoding rules forces ``cabac_zero_word`` padding on fine texture at low
+QP. Flat content at QP 51 never pads, because its few bins per macroblock stay below the
+limit's allowance per macroblock. The two ring-wrap frames depend on exact frame sizes, so a
+change of the model's stream that moves them fails the prepare step rather than losing the
+case.
 
 Measurements
 ------------
@@ -376,9 +425,11 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Content from lavfi sources and NumPy at QP 12, 22, 27, 37 and 51
      - ``top.basic`` (content), ``model_ffmpeg``
      - Stream and decoding checks
-   * - Padding with ``cabac_zero_word``
-     - ``top.entropy`` (entropy), ``top.basic`` (queue, content), ``top.errors`` (ring_full)
-     - Requirement ``zero_words`` and the stream check
+   * - Padding with ``cabac_zero_word``, split by the ring end and ending at it
+     - ``top.entropy`` (entropy), ``top.basic`` (queue, content), ``top.errors`` (ring_full),
+       ``top.coder`` (coder)
+     - Requirements ``zero_words``, ``wrap_in_padding`` and ``wrap_after_padding``, the stream
+       and report checks
    * - Average loop time at most 64 and maximum at most 96 cycles per macroblock, and at most 64
        on a frame alternating Intra 16x16 and Intra 8x8
      - ``top.targets``, ``top.perf`` (table)
@@ -401,16 +452,23 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.loop`` (ranks)
      - Requirement ``ranks`` and the stream check
    * - Terminate bin with a group of four regular bins before it, slices of one macroblock
-     - ``top.entropy`` (entropy)
-     - Requirement ``terminate`` and the stream check
+     - ``top.entropy`` (entropy), ``top.coder`` (coder)
+     - Requirements ``terminate`` and ``dense_end`` and the stream check
    * - Abort and reset while fine decision is busy, early, halfway and late in a frame
      - ``top.errors`` (decision)
      - Abort and reset checks, the frame after each, the first access after each reset
    * - Rate control at three targets, a QP change before an Intra 8x8 macroblock with a coded
        block pattern of 0, and QP changes across the edge of a one-macroblock slice
-     - ``top.rate``
+     - ``top.rate``, ``top.qp`` (qp)
      - Requirements ``i8_cbp0`` and ``slice_qp``, the stream check and the frame size printed
        against the target
+   * - A frame in which every Intra 8x8 macroblock has a coded block pattern of 0, some after a
+       QP change, and a QP change at every edge of one-macroblock slices
+     - ``top.qp`` (qp)
+     - Requirements ``i8_cbp0_all`` and ``slice_qp`` and the stream check
+   * - Frame bits against the target on every content of the model's target cases
+     - ``top.rate_accuracy`` (rate_accuracy)
+     - Frame size printed against the target, stream check
    * - MAX_WIDTH 1920 and 7680
      - ``top.narrow`` (1920), the other variants (7680)
      - All checks, and a frame of the full width and a push above it in each (width_limit,
@@ -437,6 +495,9 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Reset alone in mid-traffic and an access in the first cycle after it
      - ``top.errors`` (reset), and the reset at the start of every case
      - Reset check
+   * - Reset and abort in the middle of a frame of one-macroblock slices, then a clean frame
+     - ``top.coder`` (slice_reset)
+     - Reset and abort checks, stream check of the frame after each
    * - Read and write errors
      - ``top.errors`` (bus_errors), ``regs``
      - Abort and error checks
@@ -494,9 +555,9 @@ Not yet covered
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run
   found in the generated content, with the last macroblock Intra 8x8, is three blocks.
-* No generated frame was found under the block-size rule of the encoding rules in which every
-  Intra 8x8 macroblock has a coded block pattern of 0 after a QP change. The rate case has one
-  such macroblock, in a frame whose other Intra 8x8 macroblocks carry residual.
+* Every Intra 8x8 macroblock has a coded block pattern of 0 only in frames one macroblock
+  wide (``top.qp``), where the QP changes with the row QP and not with adaptive quantization.
+  In wider frames of ``slopes`` the first macroblock row carries residual.
 * The coding efficiency against the exhaustive search is measured by ``model_ffmpeg.efficiency``
   on the model only, which the RTL matches bit for bit, and not on RTL output.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.
