@@ -264,10 +264,12 @@ coder           Noise at QP 12 to 22 in slices of 1, 2, 3, 5 and 7 macroblocks, 
                 right after four regular bins at every alignment, ``edges`` at QP 51 in slices of
                 one macroblock, a frame whose ``cabac_zero_word`` padding is split by the end of a
                 4 KB ring, and one whose padding ends exactly at the ring end
-slice_reset     A reset after 13 macroblocks of a frame of one-macroblock slices with a second job
-                queued, a reset with write bursts in flight on noise slices, and an abort after 9
-                macroblocks of one-macroblock slices under rate control, each followed by the
-                same frame, which must encode correctly
+slice_reset     Resets after 1, 13 and 31 macroblocks of 32-macroblock frames of one-macroblock
+                slices, one of them with a second job queued, resets with three write bursts in
+                flight on noise slices and at the end of a padded frame on a 4 KB ring, an abort
+                after 9 macroblocks of one-macroblock slices under rate control, and an abort of
+                noise slices with the ring held full, each followed by a frame that must encode
+                correctly
 qp              Frames of ``slopes`` 16 pixels wide in which every macroblock is Intra 8x8 with a
                 coded block pattern of 0 while the row QP steps up, a 256x96 frame in which
                 adaptive quantization changes the QP before 61 such macroblocks, and slices of one
