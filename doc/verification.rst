@@ -272,8 +272,9 @@ slice_reset     Resets after 1, 13 and 31 macroblocks of 32-macroblock frames of
                 correctly
 qp              Frames of ``slopes`` 16 pixels wide in which every macroblock is Intra 8x8 with a
                 coded block pattern of 0 while the row QP steps up, a 256x96 frame in which
-                adaptive quantization changes the QP before 61 such macroblocks, and slices of one
-                macroblock with a QP change at every slice edge
+                adaptive quantization changes the QP before 61 such macroblocks, slices of one
+                macroblock with a QP change at every slice edge at chroma offsets of 0, -12 and
+                12, and slices of one macroblock whose QP adaptive quantization holds at 0 to 6
 rate_accuracy   Target-bits mode on every content of the model's target cases (ramps, noise,
                 edges, ``mandelbrot``, ``testsrc2`` and ``smptebars``), each at three targets
 =============== ======================================================================================
