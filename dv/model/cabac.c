@@ -77,6 +77,7 @@ void cabac_decision(cabac_coder *coder, int ctx, int bin) {
 
   if (coder->trace) fprintf(coder->trace, "R %d %d\n", ctx, bin);
   coder->bins++;
+  coder->regular_bins++;
 
   coder->range -= lps;
   if (bin != coder->mps[ctx]) {

@@ -585,10 +585,43 @@ static void search_luma(frame_state *frame, mb_record *mb, unsigned limits) {
   }
 }
 
+/* reduced form of the byte cap */
+static void reduced_macroblock(frame_state *frame, mb_record *mb) {
+  int pred[256];
+  ref_samples refs;
+
+  mb->qp = 51;
+  mb->i16 = 1;
+  mb->i16_mode = 2;
+  mb->chroma_mode = 0;
+  mb->cbp_luma = 0;
+  mb->cbp_chroma = 0;
+
+  gather16(frame, mb, 0, &refs);
+  predict16(2, &refs, pred);
+  for (int y = 0; y < 16; y++)
+    for (int x = 0; x < 16; x++)
+      frame->recon.y[(16 * mb->y + y) * frame->recon.luma_stride + 16 * mb->x + x] =
+          (uint8_t)pred[16 * y + x];
+
+  for (int plane = 0; plane < 2; plane++) {
+    uint8_t *out = plane ? frame->recon.cr : frame->recon.cb;
+    int stride = frame->recon.chroma_stride;
+    gather_chroma(frame, mb, plane, &refs);
+    predict_chroma(0, &refs, pred);
+    for (int y = 0; y < 8; y++)
+      for (int x = 0; x < 8; x++)
+        out[(8 * mb->y + y) * stride + 8 * mb->x + x] = (uint8_t)pred[8 * y + x];
+  }
+}
+
 void encode_macroblock(frame_state *frame, mb_record *mb) {
   memset(mb->luma, 0, sizeof(mb->luma));
   memset(mb->chroma, 0, sizeof(mb->chroma));
   coarse_decision(frame, mb);
+
+  /* A reduced macroblock still asks rate control for its qp, so that the activity average runs
+     on as if it were coded in full. The answer is then replaced by 51. */
   mb->qp = rc_macroblock_qp(frame->rc, mb->addr, mb->activity);
 
   for (int block = 0; block < 4; block++) {
@@ -596,6 +629,11 @@ void encode_macroblock(frame_state *frame, mb_record *mb) {
     mb->rem_mode[block] = 0;
     mb->mode8[block] = UNUSED_MODE;
     for (int rank = 0; rank < 4; rank++) mb->cost[block][rank] = -1;
+  }
+
+  if (mb->reduced && mb->qp >= 0) {
+    reduced_macroblock(frame, mb);
+    return;
   }
 
   if (frame->job->exhaustive) {

@@ -16,13 +16,54 @@ typedef struct {
   int frames;
 } file_options;
 
+/* byte cap constants */
+#define CAP_D 16
+#define CAP_FB 3200
+#define CAP_GF 9600
+#define CAP_RB 64
+#define CAP_GR 10
+#define CAP_QB 320
+#define CAP_QG 52
+#define CAP_HB 20
+#define CAP_PS 64
+#define CAP_REGULAR 6400
+
+#define EXIT_BELOW_FLOOR 3
+#define EXIT_CAP_BOUND 4
+
+typedef struct {
+  int64_t bytes;
+  int64_t tail;
+  int64_t excess;
+  int reduced;
+} cap_count;
+
+typedef struct {
+  uint32_t cap;
+  int frame_mbs;
+  int slice_mbs;
+  int slices;
+  cap_count *counts;
+  int reduced_count;
+  int64_t sets_bytes;
+  int64_t base;
+  int slices_counted;
+  size_t header_bytes;
+  size_t data_fed;
+  int zeros;
+  int64_t escapes;
+  uint64_t bins_before;
+  uint64_t regular_before;
+} cap_state;
+
 static void usage(void) {
   fprintf(stderr,
           "usage: alr_model --width W --height H --qp Q --slice-mbs S [--chroma-offset C]\n"
           "         [--rc-enable 0|1] [--target-bits T] [--qp-min Q] [--qp-max Q]\n"
           "         [--aq-strength S] [--qp-file QPS.txt]\n"
           "         [--deblock-disable 0|1] [--level L] [--idr-pic-id 0|1]\n"
-          "         [--cabac-zero-words 0|1] [--exhaustive] [--limit LIST] --in SRC.nv12\n"
+          "         [--cabac-zero-words 0|1] [--byte-cap C] [--print-floor]\n"
+          "         [--exhaustive] [--limit LIST] --in SRC.nv12\n"
           "         [--frames N] --out STREAM.264 [--recon RECON.yuv]\n"
           "         [--recon-padded RECONP.yuv] [--trace DIR]\n");
   exit(2);
@@ -31,6 +72,12 @@ static void usage(void) {
 static void fail(const char *message, const char *detail) {
   fprintf(stderr, "alr_model: %s%s%s\n", message, detail ? " " : "", detail ? detail : "");
   exit(1);
+}
+
+static void fail_bound(int frame, int addr, const char *text, long long value, long long bound) {
+  fprintf(stderr, "alr_model: frame %d macroblock %d: %s %lld above the byte cap bound %lld\n",
+          frame, addr, text, value, bound);
+  exit(EXIT_CAP_BOUND);
 }
 
 static long long parse_long(const char *text, const char *name) {
@@ -266,10 +313,104 @@ static void trace_levels(FILE *out, const mb_record *mb) {
   fputc('\n', out);
 }
 
+/* byte cap */
+static int64_t shift_floor(int64_t value, int shift) {
+  int64_t divisor = (int64_t)1 << shift;
+
+  return value >= 0 ? value / divisor : -((-value + divisor - 1) / divisor);
+}
+
+/* max(BX, BG) for lag macroblocks in full, after more reduced and slices_after slices to start */
+static int64_t cap_bound(int64_t bytes, int64_t tail, int64_t excess, int64_t lag, int64_t after,
+                         int64_t slices_after, int64_t frame_mbs) {
+  int64_t bits = lag * CAP_FB + after * CAP_RB + CAP_QB;
+  int64_t bins = lag * CAP_GF + after * CAP_GR + CAP_QG;
+  int64_t bound_bits = bytes + ((3 * (tail + bits) + 15) >> 4) + 2 * (slices_after + 1) +
+                       CAP_HB * slices_after;
+  int64_t bound_bins =
+      bytes + 4 * slices_after + 4 + shift_floor(excess + 3 * bins - 288 * frame_mbs, 5);
+
+  return bound_bits > bound_bins ? bound_bits : bound_bins;
+}
+
+static int64_t cap_floor(const job_config *job) {
+  int64_t lag = job->frame_mbs < CAP_D ? job->frame_mbs : CAP_D;
+  int64_t slices = (job->frame_mbs + job->slice_mbs - 1) / job->slice_mbs;
+
+  return cap_bound(CAP_PS, 0, 0, lag, job->frame_mbs - lag, slices, job->frame_mbs);
+}
+
+static int cap_decide(const cap_state *cap, int addr) {
+  if (!cap->cap || addr < CAP_D) return 0;
+  if (cap->reduced_count) return 1;
+
+  int counted = addr - CAP_D;
+  const cap_count *count = &cap->counts[counted];
+  int64_t slices_after = cap->slices - 1 - counted / cap->slice_mbs;
+  int64_t bound = cap_bound(count->bytes, count->tail, count->excess, CAP_D,
+                            cap->frame_mbs - 1 - addr, slices_after, cap->frame_mbs);
+  return bound > (int64_t)cap->cap;
+}
+
+/* emulation prevention bytes in front of rbsp bytes from .. to - 1, continuing the count */
+static void cap_escape(cap_state *cap, const uint8_t *rbsp, size_t from, size_t to) {
+  for (size_t i = from; i < to; i++) {
+    if (cap->zeros >= 2 && rbsp[i] <= 3) {
+      cap->escapes++;
+      cap->zeros = 0;
+    }
+    cap->zeros = rbsp[i] == 0 ? cap->zeros + 1 : 0;
+  }
+}
+
+static void cap_slice_start(cap_state *cap, const bit_writer *header, int frame, int first) {
+  cap->zeros = 0;
+  cap->escapes = 0;
+  cap->data_fed = 0;
+  cap->header_bytes = bits_bytes(header);
+  cap->slices_counted++;
+  cap_escape(cap, header->data, 0, cap->header_bytes);
+
+  int64_t header_nal = 5 + (int64_t)cap->header_bytes + cap->escapes;
+  if (header_nal > CAP_HB) fail_bound(frame, first, "slice header bytes", header_nal, CAP_HB);
+}
+
+static void cap_macroblock_end(cap_state *cap, const cabac_coder *coder, const bit_writer *data,
+                               const mb_record *mb, int frame) {
+  size_t complete = mb->last_in_slice ? bits_bytes(data) : data->bits >> 3;
+  cap_count *count = &cap->counts[mb->addr];
+  uint64_t bins = coder->bins - cap->bins_before;
+  uint64_t regular = coder->regular_bins - cap->regular_before;
+
+  cap_escape(cap, data->data, cap->data_fed, complete);
+  cap->data_fed = complete;
+  count->bytes = cap->base + 5 + (int64_t)cap->header_bytes + (int64_t)complete + cap->escapes;
+  count->tail = mb->last_in_slice
+                    ? 0
+                    : (int64_t)(data->bits + coder->outstanding) - 8 * (int64_t)complete;
+  int64_t nal_bytes = count->bytes - cap->sets_bytes - 4 * (int64_t)cap->slices_counted;
+  count->excess = 3 * (int64_t)coder->bins - 32 * nal_bytes;
+  count->reduced = mb->reduced;
+  cap->reduced_count += mb->reduced;
+  cap->bins_before = coder->bins;
+  cap->regular_before = coder->regular_bins;
+  if (mb->last_in_slice) cap->base = count->bytes;
+  if (!cap->cap) return;
+
+  /* bounds that the decision takes for granted */
+  int extra = mb->reduced && mb->qp_delta != 0;
+  long long bits_bound = mb->reduced ? CAP_RB + extra * CAP_QB : CAP_FB;
+  long long bins_bound = mb->reduced ? CAP_GR + extra * CAP_QG : CAP_GF;
+  if (mb->bits > bits_bound) fail_bound(frame, mb->addr, "bits", mb->bits, bits_bound);
+  if ((long long)bins > bins_bound) fail_bound(frame, mb->addr, "bins", (long long)bins, bins_bound);
+  if (!mb->reduced && regular > CAP_REGULAR)
+    fail_bound(frame, mb->addr, "regular bins", (long long)regular, CAP_REGULAR);
+}
+
 /* one frame is one job */
 static void encode_frame(frame_state *frame, FILE *stream, const char *trace, int index,
                          const uint8_t *qp_list, uint64_t *bytes, uint64_t *bins,
-                         int *zero_words) {
+                         int *zero_words, int *reduced) {
   const job_config *job = frame->job;
   int width_mbs = job->width_mbs;
   int slices = (job->frame_mbs + job->slice_mbs - 1) / job->slice_mbs;
@@ -287,6 +428,20 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
   write_sps(stream, job);
   write_pps(stream, job);
 
+  cap_state cap;
+  memset(&cap, 0, sizeof(cap));
+  cap.cap = job->byte_cap;
+  cap.frame_mbs = job->frame_mbs;
+  cap.slice_mbs = job->slice_mbs;
+  cap.slices = slices;
+  cap.counts = allocate(sizeof(cap_count) * (size_t)job->frame_mbs);
+  cap.sets_bytes = cap.base = ftell(stream) - start;
+  if (cap.sets_bytes > CAP_PS) {
+    fprintf(stderr, "alr_model: frame %d: SPS and PPS take %lld bytes, above the bound %d\n",
+            index, (long long)cap.sets_bytes, CAP_PS);
+    exit(EXIT_CAP_BOUND);
+  }
+
   for (int slice = 0; slice < slices; slice++) {
     int first = slice * job->slice_mbs;
     int last = first + job->slice_mbs < job->frame_mbs ? first + job->slice_mbs - 1
@@ -296,6 +451,7 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     bit_writer data;
     uint64_t previous_bits = 0;
     int qp_pred = -1;
+    int64_t slice_base = cap.base;
 
     /* positions and availability */
     for (int addr = first; addr <= last; addr++) {
@@ -319,6 +475,7 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     for (int addr = first; addr <= last; addr++) {
       mb_record *mb = &frame->mbs[addr];
 
+      mb->reduced = cap_decide(&cap, addr);
       encode_macroblock(frame, mb);
       if (mb->qp < 0 || mb->qp > 51) fail("rate control gave no qp for a macroblock", NULL);
 
@@ -327,6 +484,7 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
         slice_qp = qp_pred = mb->qp;
         write_slice_header(&header, job, first, slice_qp);
         cabac_start(&coder, &data, slice_qp, bin_trace);
+        cap_slice_start(&cap, &header, index, first);
         if (bin_trace)
           fprintf(bin_trace, "S %d %d %d %d\n", first, slice_qp, slice == 0, slice == slices - 1);
       }
@@ -349,6 +507,7 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
       mb->bits = (long)(cabac_bit_count(&coder) - previous_bits);
       previous_bits = cabac_bit_count(&coder);
       if (rc_add_bits(frame->rc, addr, mb->bits) != 0) fail("rate control bits out of order", NULL);
+      cap_macroblock_end(&cap, &coder, &data, mb, index);
       if (bin_trace) fprintf(bin_trace, "M %d %ld\n", addr, mb->bits);
     }
     if (bin_trace) fprintf(bin_trace, "E\n");
@@ -381,6 +540,11 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     uint8_t *rbsp = allocate(header_bytes + data_bytes + padding);
     memcpy(rbsp, header.data, header_bytes);
     memcpy(rbsp + header_bytes, data.data, data_bytes);
+    if (slice_base + 4 + (int64_t)nal_size(rbsp, header_bytes + data_bytes) != cap.base) {
+      fprintf(stderr, "alr_model: frame %d slice %d: count of its last macroblock differs from "
+              "the slice NAL unit\n", index, slice);
+      exit(EXIT_CAP_BOUND);
+    }
     vcl_bytes += nal_write(stream, 5, rbsp, header_bytes + data_bytes + padding);
     free(rbsp);
     bits_free(&header);
@@ -398,6 +562,14 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
     fclose(mb_trace);
     fclose(coef_trace);
 
+    FILE *cap_trace = trace_file(trace, "cap", index, -1, "w");
+    for (int addr = 0; addr < job->frame_mbs; addr++) {
+      const cap_count *count = &cap.counts[addr];
+      fprintf(cap_trace, "%d %lld %lld %lld %d\n", addr, (long long)count->bytes,
+              (long long)count->tail, (long long)count->excess, count->reduced);
+    }
+    fclose(cap_trace);
+
     FILE *row_trace = trace_file(trace, "rows", index, -1, "w");
     for (int row = 0; row < job->height_mbs; row++)
       fprintf(row_trace, "%d %d %d %llu\n", row, rc_row_qp(frame->rc, row),
@@ -406,11 +578,19 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
   }
   *bytes = (uint64_t)(ftell(stream) - start);
   *bins = coder.bins;
+  *reduced = cap.reduced_count;
+  free(cap.counts);
+  if (cap.cap && *bytes > cap.cap) {
+    fprintf(stderr, "alr_model: frame %d: %llu bytes, above the byte cap %u\n", index,
+            (unsigned long long)*bytes, cap.cap);
+    exit(EXIT_CAP_BOUND);
+  }
 }
 
 int main(int argc, char **argv) {
   job_config job;
   file_options files;
+  int print_floor = 0;
 
   memset(&job, 0, sizeof(job));
   memset(&files, 0, sizeof(files));
@@ -425,6 +605,10 @@ int main(int argc, char **argv) {
     const char *name = argv[i];
     if (!strcmp(name, "--exhaustive")) {
       job.exhaustive = 1;
+      continue;
+    }
+    if (!strcmp(name, "--print-floor")) {
+      print_floor = 1;
       continue;
     }
     if (!strcmp(name, "--help")) usage();
@@ -442,6 +626,10 @@ int main(int argc, char **argv) {
       long long target = parse_long(value, name);
       if (target < 0 || target > 0xFFFFFFFFLL) fail("target bits must be 0 to 2^32 - 1", NULL);
       job.target_bits = (uint32_t)target;
+    } else if (!strcmp(name, "--byte-cap")) {
+      long long cap = parse_long(value, name);
+      if (cap < 0 || cap > 0xFFFFFFFFLL) fail("byte cap must be 0 to 2^32 - 1", NULL);
+      job.byte_cap = (uint32_t)cap;
     } else if (!strcmp(name, "--qp-min"))
       job.qp_min = parse_int(value, name);
     else if (!strcmp(name, "--qp-max"))
@@ -482,8 +670,8 @@ int main(int argc, char **argv) {
       usage();
   }
 
-  if (job.width <= 0 || job.height <= 0 || job.qp < 0 || job.slice_mbs < 0 || !files.input ||
-      !files.output)
+  if (job.width <= 0 || job.height <= 0 || job.qp < 0 || job.slice_mbs < 0 ||
+      (!print_floor && (!files.input || !files.output)))
     usage();
   if ((job.width & 1) || (job.height & 1)) fail("width and height must be even", NULL);
   if (job.qp > 51) fail("qp must be 0 to 51", NULL);
@@ -506,6 +694,18 @@ int main(int argc, char **argv) {
   job.width_mbs = (job.width + 15) / 16;
   job.height_mbs = (job.height + 15) / 16;
   job.frame_mbs = job.width_mbs * job.height_mbs;
+
+  /* push floor */
+  int64_t push_floor = cap_floor(&job);
+  if (print_floor) {
+    printf("floor %lld\n", (long long)push_floor);
+    return 0;
+  }
+  if (job.byte_cap && job.byte_cap < push_floor) {
+    fprintf(stderr, "alr_model: byte cap %u is below the floor %lld of the job\n", job.byte_cap,
+            (long long)push_floor);
+    return EXIT_BELOW_FLOOR;
+  }
 
   /* input */
   size_t frame_bytes = (size_t)job.width * job.height * 3 / 2;
@@ -552,6 +752,7 @@ int main(int argc, char **argv) {
     uint64_t bytes;
     uint64_t bins;
     int zero_words;
+    int reduced;
 
     if (fread(nv12, 1, frame_bytes, input) != frame_bytes) fail("short read from", files.input);
     load_frame(&frame.source, nv12, &job);
@@ -559,13 +760,16 @@ int main(int argc, char **argv) {
     const uint8_t *frame_qps = NULL;
     if (qp_list)
       frame_qps = qp_list + (qp_count == (size_t)job.frame_mbs ? 0 : (size_t)index * job.frame_mbs);
-    encode_frame(&frame, stream, files.trace, index, frame_qps, &bytes, &bins, &zero_words);
+    encode_frame(&frame, stream, files.trace, index, frame_qps, &bytes, &bins, &zero_words,
+                 &reduced);
     if (recon) write_planes(recon, &frame.recon, job.width, job.height);
     if (recon_padded)
       write_planes(recon_padded, &frame.recon, frame.recon.luma_stride, frame.recon.luma_rows);
-    printf("frame %d idr_pic_id %d bytes %llu bins %llu zero_words %d psnr_y %.3f\n", index,
-           job.idr_pic_id, (unsigned long long)bytes, (unsigned long long)bins, zero_words,
-           psnr_luma(&frame.source, &frame.recon, job.width, job.height));
+    printf("frame %d idr_pic_id %d bytes %llu bins %llu zero_words %d psnr_y %.3f reduced %d "
+           "status %d\n",
+           index, job.idr_pic_id, (unsigned long long)bytes, (unsigned long long)bins, zero_words,
+           psnr_luma(&frame.source, &frame.recon, job.width, job.height), reduced,
+           reduced ? 1 : 0);
     job.idr_pic_id ^= 1;
   }
 

@@ -57,6 +57,7 @@ typedef struct {
   bit_writer *out;
   FILE *trace;
   uint64_t bins;
+  uint64_t regular_bins;
 } cabac_coder;
 
 extern const int8_t cabac_init_i[CTX_COUNT][2];
@@ -85,6 +86,7 @@ typedef struct {
   int deblock_disable;
   int level;
   int idr_pic_id;
+  uint32_t byte_cap;
   int zero_words;
   int exhaustive;
   unsigned limits;
@@ -97,6 +99,7 @@ typedef struct {
   int slice;
   int first_in_slice;
   int last_in_slice;
+  int reduced;
   int avail_a;
   int avail_b;
   int avail_c;
