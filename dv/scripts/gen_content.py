@@ -78,6 +78,12 @@ def flat(level):
     return pattern
 
 
+def corner(width, height, frame, rng):
+    plane = np.full((height, width), 128)
+    plane[:16, :16] = rng.integers(0, 256, size=plane[:16, :16].shape)
+    return plane
+
+
 def quadrants(width, height, frame, rng):
     plane = np.zeros((height, width), dtype=np.int64)
     half_w, half_h = max(1, width // 2), max(1, height // 2)
@@ -107,6 +113,7 @@ NUMPY = {
     "mbmix": (macroblock_mix, flat(128), checker),
     "blocks": (block_levels, flat(128), flat(128)),
     "stripes": (stripes, flat(128), flat(128)),
+    "corner": (corner, flat(128), flat(128)),
 }
 
 CONTENTS = tuple(NUMPY) + LAVFI
