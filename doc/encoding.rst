@@ -528,8 +528,9 @@ Name      Value      Meaning
 ========= ========== ==========================================================================
 ``D``     16         Lag of the count, in macroblocks
 ``FB``    3200       Bits of a macroblock in full (the macroblock limit under Macroblock size)
-``GF``    9600       Bins of a macroblock in full: at most 6,400 regular bins from the syntax,
-                     a bypass bin per bit, and two terminate bins
+``GF``    9600       Bins of a macroblock in full: at most 6,206 regular bins from the syntax
+                     (Intra 8x8 with every level at the longest prefix), a bypass bin per bit,
+                     and two terminate bins
 ``RB``    64         Bits of a reduced macroblock whose ``mb_qp_delta`` is 0: eight regular
                      bins of at most 6 bits, a terminate bin of at most 1, and the flush
 ``GR``    10         Bins of a reduced macroblock whose ``mb_qp_delta`` is 0
