@@ -52,6 +52,8 @@ Option                        Default Meaning
 ``--level L``                 62      ``level_idc`` of the SPS (the reset value of LEVEL_IDC)
 ``--idr-pic-id 0|1``          0       ``idr_pic_id`` of the first frame
 ``--cabac-zero-words 0|1``    1       Pad pictures that exceed the bin count bound (see below)
+``--byte-cap C``              0       BYTE_CAP, 0 to 2^32 - 1, 0 for no cap (see Byte cap)
+``--print-floor``             off     Print the push floor of the job and exit without coding
 ``--exhaustive``              off     Exhaustive mode search instead of the two decisions
 ``--limit LIST``              none    Search with the listed coarse-stage limits (see below)
 ``--in SRC.nv12``                     Source frames
@@ -78,13 +80,24 @@ Cb, then Cr, the layout of ``ffmpeg -f rawvideo -pix_fmt yuv420p``), one picture
 
 For every frame the model prints one line on standard output::
 
-   frame 0 idr_pic_id 0 bytes 2697 bins 35386 zero_words 0 psnr_y 51.476
+   frame 0 idr_pic_id 0 bytes 2697 bins 35386 zero_words 0 psnr_y 51.476 reduced 0 status 0
 
 ``bytes`` counts the frame's part of the stream (start codes, SPS, PPS, slices and padding),
 ``bins`` every regular, bypass and terminate bin of the frame, ``zero_words`` the
 ``cabac_zero_word`` count appended to the frame, and ``psnr_y`` compares the cropped luma
-reconstruction with the source (99 when they are equal). The exit status is 0 on success, 1 for
-an invalid value, a file error or a lack of memory, and 2 for a malformed command line.
+reconstruction with the source (99 when they are equal). ``reduced`` counts the macroblocks
+coded in the reduced form of the byte cap, and ``status`` is the report status that the frame
+must get (0 for FRAME_COMPLETE, 1 for FRAME_CAP_REACHED).
+
+=========== ================================================================================
+Exit status Meaning
+=========== ================================================================================
+0           Success
+1           Invalid value, file error or lack of memory
+2           Malformed command line
+3           Byte cap below the push floor, the job is refused as a push would be
+4           A bound that the byte cap relies on does not hold (see Byte cap)
+=========== ================================================================================
 
 Bin count bound
 ~~~~~~~~~~~~~~~
@@ -117,6 +130,7 @@ File                Contents
 ``bins_f.txt``      Every bin in coding order, with slice and macroblock markers
 ``slice_f_k.bin``   The CABAC data of slice ``k`` alone
 ``rows_f.txt``      One line per macroblock row: row, row QP, ``dq`` and the row's bits
+``cap_f.txt``       One line per macroblock: ``mb_addr``, ``A``, ``T``, ``E`` and 1 when reduced
 =================== =============================================================================
 
 Every line of the text files is a list of decimal integers separated by single spaces, in
@@ -157,7 +171,8 @@ Field     Name                   Value
 ========= ====================== =================================================================
 
 The coarse decision produces the Intra 16x16 mode and the candidates of all four blocks for
-every macroblock, whichever block size it then chooses, and fields 11 to 31 always hold them.
+every macroblock, whichever block size it then chooses, and fields 11 to 31 always hold them,
+except for a reduced macroblock, whose fields 9 to 11 hold QP 51, Intra 16x16 and mode 2.
 The Encoding rules define the candidates for Intra 8x8 only, so a comparison against an
 Intra 16x16 macroblock should leave them out. In exhaustive mode the costs are -1 and
 ``i16_mode`` is the mode used when Intra 16x16 is chosen.
@@ -273,6 +288,66 @@ Two points of the Rate control rules are settled as follows in the model:
 * ``U`` is held in 64 bits. The rules let it saturate at 2^32 - 1, which gives the same steps
   because ``T`` is below 2^32.
 
+Byte cap
+--------
+
+With ``--byte-cap C`` above 0 the model codes every frame under the Byte cap section of the
+Encoding rules. Before any frame it computes the push floor from the frame size and slice count
+and stops with exit status 3 when ``C`` is below it. ``--print-floor`` prints the floor
+(``floor 13663`` for 176x144 in one slice) so that a test can set a cap at the floor or one
+byte below it.
+
+The counts are taken from the model's own coder and escaper at the end of every macroblock,
+after its ``end_of_slice_flag`` and, for the last macroblock of a slice, after the flush:
+
+=========== ====================================================================================
+Count       Source
+=========== ====================================================================================
+``K``       Put bits of the slice data writer (the first bit is never written) divided by 8,
+            rounded up after the flush
+``A``       Bytes of the SPS, the PPS and the earlier slice NAL units, four start-code bytes,
+            the NAL header, the slice header, ``K`` data bytes and the emulation prevention
+            bytes counted so far in the slice
+``T``       Put bits plus outstanding bits less ``8 * K``, 0 after the flush
+``E``       ``3 * G - 32 * X``, with ``G`` the coder's bin count of the frame
+=========== ====================================================================================
+
+The escaper keeps the count of zero bytes across the boundary between the slice header and the
+slice data, and takes a data byte only once it is complete, so ``A`` never depends on bits that
+a later macroblock can still change. At the end of every slice the model checks ``A`` of the
+last macroblock against the size of the NAL unit that it writes.
+
+Macroblock ``n`` is decided before its coarse decision runs, from the count of ``n - 16``. A
+reduced macroblock still goes through the coarse decision and asks rate control for its QP,
+so that the activity average and the row QP run on unchanged, and its exact bits are added to
+its row. Its prediction is then formed with Intra 16x16 DC and chroma DC on the reconstruction,
+the prediction is its reconstruction, and the slice loop codes ``mb_qp_delta`` as
+``51 - QP_pred`` like any other Intra 16x16 macroblock.
+
+The model stops with exit status 4 and a message naming the frame and macroblock when one of
+these bounds fails. The first two are checked on every frame, the others on every frame of a
+capped job.
+
+=============================================================== ===============================
+Bound                                                           Limit
+=============================================================== ===============================
+SPS and PPS with their start codes                              ``PS`` bytes
+Start code, NAL header and slice header of every slice, with    ``HB`` bytes
+its emulation prevention
+Bits of a macroblock in full                                    ``FB``
+Bins of a macroblock in full                                    ``GF``
+Regular bins of a macroblock in full                            6,206
+Bits of a reduced macroblock                                    ``RB``, or ``RB + QB`` with a
+                                                                nonzero ``mb_qp_delta``
+Bins of a reduced macroblock                                    ``GR``, or ``GR + QG`` with a
+                                                                nonzero ``mb_qp_delta``
+Bytes of the frame                                              ``C``
+=============================================================== ===============================
+
+The macroblock limit of 3,200 bits is not yet enforced by the quantizer, so noise at QP 12 and
+below exceeds ``FB`` and such a capped job stops with exit status 4. The ``cap_limit`` variant
+below holds two such runs and is listed as a known failure.
+
 Test content
 ------------
 
@@ -299,6 +374,7 @@ Content             Luma
 ``flat128``,
 ``flat255``
 ``quadrants``       Diagonal gradient, noise, checkerboard and a flat field, one per quadrant
+``corner``          Flat field at 128 with uniform noise in the top-left macroblock
 ``testsrc2``,       ffmpeg lavfi sources at 25 frames per second, converted with
 ``smptebars``,      ``-pix_fmt nv12 -f rawvideo``
 ``mandelbrot``,
@@ -471,3 +547,53 @@ projects the bits of the row two above it over the rest of the frame and moves a
 two rows. smptebars changes little in size between QP 22 and 42, so its targets are out of
 reach from QPJ 26. These figures are printed for information and do not decide the result of
 the test.
+
+Capped runs
+-----------
+
+The ``cap`` variant (``JOBS=2 TESTS='^model_ffmpeg\.cap$' make test``) runs every plain line of
+``dv/tests/cases/model_cap.txt`` with deblocking disabled. A line gives the content, the size,
+the number of frames, the slice size (0 for one slice per frame), the QP and the cap, either in
+bytes or relative to the push floor (``floor``, ``floor+N``, ``floor-N``), with optional rate
+control and requirements. The script ``cap.py`` holds a second implementation of the Byte cap
+rules and checks every run against it:
+
+================================ ==============================================================
+Check                            Rule
+================================ ==============================================================
+Floor                            ``--print-floor`` equals the floor recomputed in the script
+Refusal                          A cap below the floor ends the model with exit status 3
+Decoding                         ffmpeg decodes the stream to the reconstruction byte for byte
+                                 and without error under ``-err_detect explode``
+Counts                           ``A``, ``T`` and ``E`` of every macroblock in ``cap_f.txt``
+                                 equal those recounted from the stream, the slice data and a
+                                 second arithmetic coder run on the bin trace
+Decision                         Every macroblock is reduced exactly when the rule gives it
+                                 from the traced counts, and never before macroblock 16
+Reduced form                     QP 51, Intra 16x16 mode 2, chroma DC, coded block pattern 0
+                                 and no nonzero level
+Frame size and status            Every frame is at most the cap, and ``status`` is 1 exactly
+                                 when a macroblock was reduced
+================================ ==============================================================
+
+The cases cover caps at the floor and one byte below it for frames of 1, 17, 99 and 120
+macroblocks, noise reduced from its second row, slices of one, five, seven and eleven
+macroblocks, two frames in one run, rate control under a cap, a cap that is not reached and a
+flat frame that never reaches its floor. A requirement fails the run when the trace does not
+show it: ``reached`` and ``complete`` for the status, ``row:R`` for a first reduced macroblock
+above row ``R``, and ``escapes:N`` for at least ``N`` emulation prevention bytes between the
+counts of the last full macroblock and of the last macroblock.
+
+A flat frame alone never reaches a cap at its floor, because every decision allows for 16
+macroblocks of 3,200 bits and a flat macroblock takes a few bits. The ``corner`` content puts
+one noise macroblock at address 0 (about 250 bytes at QP 22) into a flat field, which is enough
+for the decision of macroblock 16 to reduce the rest of the frame. The reduced macroblocks code
+the same bins over and over, so once their contexts have adapted the coder puts only zero bits
+and the slice data turns into ``00 00 03`` groups, one emulation prevention byte for every two
+data bytes. At 16x4320 and QP 22, 6 of the 27 bytes after the last full macroblock are
+emulation prevention bytes, and at 640x480 11 of 71, with a run of nine groups at the end of the
+slice.
+
+The ``cap_limit`` variant runs the lines that start with ``limit``: noise at QP 12 in slices of
+one macroblock and at QP 0, whose full macroblocks exceed ``FB``. It fails until the macroblock
+limit is enforced and is listed in ``dv/known_failures.txt``.

@@ -26,7 +26,7 @@ typedef struct {
 #define CAP_QG 52
 #define CAP_HB 20
 #define CAP_PS 64
-#define CAP_REGULAR 6400
+#define CAP_REGULAR 6206
 
 #define EXIT_BELOW_FLOOR 3
 #define EXIT_CAP_BOUND 4
