@@ -402,7 +402,8 @@ static void cap_macroblock_end(cap_state *cap, const cabac_coder *coder, const b
   long long bits_bound = mb->reduced ? CAP_RB + extra * CAP_QB : CAP_FB;
   long long bins_bound = mb->reduced ? CAP_GR + extra * CAP_QG : CAP_GF;
   if (mb->bits > bits_bound) fail_bound(frame, mb->addr, "bits", mb->bits, bits_bound);
-  if ((long long)bins > bins_bound) fail_bound(frame, mb->addr, "bins", (long long)bins, bins_bound);
+  if ((long long)bins > bins_bound)
+    fail_bound(frame, mb->addr, "bins", (long long)bins, bins_bound);
   if (!mb->reduced && regular > CAP_REGULAR)
     fail_bound(frame, mb->addr, "regular bins", (long long)regular, CAP_REGULAR);
 }

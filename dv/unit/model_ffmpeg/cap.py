@@ -132,7 +132,8 @@ def check_frame(trace, frame, units, case, cap, floor):
     slice_mbs = case["slice_mbs"] or frame_mbs
     slices = -(-frame_mbs // slice_mbs)
     rows = read_rows(trace, frame)
-    traced = [list(map(int, line.split())) for line in open(os.path.join(trace, f"cap_{frame}.txt"))]
+    traced = [list(map(int, line.split()))
+              for line in open(os.path.join(trace, f"cap_{frame}.txt"))]
     if len(traced) != frame_mbs or any(len(t) != 5 or t[0] != i for i, t in enumerate(traced)):
         raise CapFailure(f"frame {frame}: cap trace has {len(traced)} lines or bad fields")
 
