@@ -14,8 +14,10 @@ loop. The reconstruction is the picture a decoder produces before the deblocking
 ============== ==================================================================================
 Source         Contents
 ============== ==================================================================================
-main.c         Command line, source padding, parameter sets, slice headers, slice loop, traces
-encode.c       Coarse decision, fine decision, chroma mode, reconstruction, exhaustive search
+main.c         Command line, source padding, parameter sets, slice headers, slice loop, byte
+               cap counts and decision, traces
+encode.c       Coarse decision, fine decision, chroma mode, reconstruction, exhaustive search,
+               reduced form
 rc.c           Macroblock QP: fixed, from a QP file, or from rate control
 predict.c      Intra 8x8 reference filtering and prediction, Intra 16x16 and chroma prediction
 transform.c    Forward and inverse transforms, quantization, scaling, SATD, scans, lambda table

@@ -67,7 +67,10 @@ Decoding            ``ffmpeg -v error -i f.264 -f rawvideo -pix_fmt yuv420p out.
                     0 and prints nothing. With deblocking disabled ``out.yuv`` equals the
                     model's reconstruction byte for byte, otherwise it holds W x H x 3 / 2 bytes.
 Report              Reports arrive in push order with the slot of the oldest job. A complete
-                    frame starts where the previous frame ended and has the model's size.
+                    frame starts where the previous frame ended and has the model's size. Its
+                    status is FRAME_CAP_REACHED when the model reduced a macroblock of it and
+                    FRAME_COMPLETE otherwise.
+Byte cap            A frame with a nonzero BYTE_CAP puts at most BYTE_CAP bytes into the ring.
 Abort               A job that had started reports aborted, or the error status of the bus
                     error that started the abort, and a job that had not started reports
                     cancelled. Such reports have 0 bytes and RING_WRPTR as their offset. The
@@ -145,7 +148,8 @@ Job field           Default        Meaning
 ``expect``          ``ok``         ``invalid`` for a push that must be refused
 ``full_push``       0              1 tries the push once while four jobs are allocated, which
                                    must be refused with PUSH_FULL
-``byte_cap``        0              BYTE_CAP, written as given
+``byte_cap``        0              BYTE_CAP in bytes, or ``floor``, ``floor+N`` or ``floor-N``
+                                   from the model's push floor of the job
 ``rc``, ``qp_min``, 0, 0, 51, 0    QP.RC_ENABLE, QP.QP_MIN, QP.QP_MAX and TARGET_BITS
 ``qp_max``,
 ``target``
@@ -177,6 +181,9 @@ Requirement       The model's trace must show
 ``i8_cbp0:N``     At least N Intra 8x8 macroblocks with a coded block pattern of 0 are quantized
                   with another QP than the macroblock before them in the slice
 ``slice_qp:N``    At least N slices whose QP differs from the slice before
+``cap_row:N``     A macroblock reduced by the byte cap before row N
+``cap_escapes:N`` At least N emulation prevention bytes between the model's counts ``A`` of the
+                  last full macroblock and of the last macroblock
 ================= =================================================================================
 
 The carry requirement is found by encoding the bin trace again in the script, checking the
@@ -198,6 +205,7 @@ Variant          MAX_WIDTH READ_OUTSTANDING Cases
 ``top.rate``     7680      8                rate
 ``top.perf``     7680      8                throughput
 ``top.targets``  7680      8                throughput, with the targets enforced
+``top.cap``      7680      8                cap
 ================ ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -208,9 +216,10 @@ single          A 64x64 frame ending in an Intra 8x8 macroblock pushed alone, wi
                 candidate, a 16x16 frame of one Intra 8x8 macroblock and a 48x16 frame ending in one,
                 each also alone
 queue           Seven refused pushes (odd width, stride below width, unaligned address, zero slice
-                size, QP 52, chroma offset 13, nonzero byte cap), then seven jobs back to back with
-                different sizes, strides above the width, lines crossing 4 KB, chroma offsets of
-                -12 and 12, LEVEL_IDC 40, and a push refused with four jobs allocated
+                size, QP 52, chroma offset 13, a byte cap one byte below the floor), then seven
+                jobs back to back with different sizes, strides above the width, lines crossing
+                4 KB, chroma offsets of -12 and 12, LEVEL_IDC 40, and a push refused with four
+                jobs allocated
 content         Ramps, noise, edges, flat fields and lavfi sources at QP 12, 22, 27, 37 and 51, and
                 ``uniform`` frame 4 at 64x64 and QP 12, whose stream has a carry through ten
                 outstanding bits next to an emulation prevention byte
@@ -248,6 +257,11 @@ rate            Target-bits mode on ramps, noise, edges and ``mandelbrot``, each
                 targets, an Intra 8x8 macroblock with a coded block pattern of 0 right after a QP
                 change from adaptive quantization, and slices of one macroblock whose QP changes
                 from slice to slice
+cap             A 176x144 job at its push floor and the same job a byte below it (refused with
+                PSLVERR and ERROR.PUSH_INVALID), noise reduced from its second row, the
+                ``corner`` content at 16x4320 whose reduced macroblocks leave ``00 00 03``
+                groups, a capped noise frame pushed right behind an uncapped one, slices of seven
+                macroblocks and of one at the floor, and a cap that is not reached
 =============== ======================================================================================
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
@@ -467,8 +481,12 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``make synth SYN_UNIT=cabac``
      - Worst slack at the slow corner
    * - Review 9: cap floor at push
-     - ``top.basic`` (queue), ``regs``
-     - Nonzero cap refused
+     - ``top.cap``, ``model_ffmpeg.cap``
+     - A push at the floor accepted and one a byte below refused
+   * - Byte cap: frame size, reduced form, status, stickiness and the decision from the counts
+     - ``top.cap``, ``model_ffmpeg.cap``
+     - Stream, decoding, report and byte cap checks, and in the model variant a second
+       implementation of the counts and of the decision
    * - Review 10: narrow frames bound by the read port
      - ``fetch``
      - Throughput table names frames below 256 pixels
@@ -488,8 +506,11 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
 Not yet covered
 ~~~~~~~~~~~~~~~
 
-* The byte cap (review 8 and 12) is not built, so no test runs a capped frame. The queue case
-  only checks that a nonzero cap is refused.
+* The byte cap RTL is not on this tree, so ``top.cap`` fails and is listed in
+  ``dv/known_failures.txt``. The counts ``A``, ``T`` and ``E`` that ``alr_nal`` sends to ``alr_rc`` are not visible at the
+  ports of ``alr_top``, so the testbench does not compare them with the model's ``cap_f.txt``.
+* The review 8 assertion that ``alr_rc`` never waits for a count in steady state is not
+  exercised by any passing case.
 * The macroblock size limit of High profile (review 13) is not enforced by the design or checked
   by a test.
 * No top-level frame has the fourth candidate winning every block (review 5). The longest run

@@ -288,7 +288,7 @@ def qp_changes(rows):
     return after_change, all_zero, slice_changes
 
 
-def check_requirements(job, job_dir, stream, rows, zero_words):
+def check_requirements(job, job_dir, stream, rows, zero_words, reduced):
     notes = [f"{sum(r[10] for r in rows)} intra 16x16", f"fourth run {fourth_run(rows)}",
              "rank wins " + "/".join(map(str, rank_wins(rows))),
              f"{type_changes(rows)} type changes"]
@@ -335,6 +335,19 @@ def check_requirements(job, job_dir, stream, rows, zero_words):
                 raise CaseError(f"job {job['name']}: {slice_changes} slice qp changes, {value} "
                                 "wanted")
             notes.append(f"{slice_changes} slice qp changes")
+        elif key == "cap_row":
+            width_mbs = rows[-1][1] + 1
+            first = next((r[0] for r in rows if reduced[r[0]]), None)
+            if first is None or first // width_mbs >= value:
+                raise CaseError(f"job {job['name']}: no macroblock reduced before row {value}")
+            notes.append(f"reduced from macroblock {first}, row {first // width_mbs}")
+        elif key == "cap_escapes":
+            escapes, counted = cap_escapes(job_dir, stream)
+            if escapes < value:
+                raise CaseError(f"job {job['name']}: {escapes} emulation prevention bytes after "
+                                f"the last full macroblock, {value} wanted")
+            notes.append(f"{escapes} emulation prevention bytes in the {counted} bytes after the "
+                         "last full macroblock")
         elif key == "carry":
             events = carry_events(job_dir, stream, value)
             if not events:
@@ -345,6 +358,32 @@ def check_requirements(job, job_dir, stream, rows, zero_words):
         else:
             raise CaseError(f"job {job['name']}: unknown requirement {key}")
     return notes
+
+
+def cap_escapes(job_dir, stream):
+    """Emulation prevention bytes between the counts of the last full and of the last
+    macroblock, and all bytes there."""
+    counts = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "cap_0.txt"))]
+    first = next((c[0] for c in counts if c[4]), None)
+    if first is None:
+        return 0, 0
+    start, end = counts[first - 1][1], counts[-1][1]
+    escapes = sum(1 for i in range(max(start, 2), end)
+                  if stream[i] == 3 and stream[i - 1] == 0 and stream[i - 2] == 0)
+    return escapes, end - start
+
+
+def byte_cap(model, text, width, height, slice_mbs):
+    """BYTE_CAP as given, or floor, floor+N or floor-N from the model's push floor."""
+    if not text.startswith("floor"):
+        return number(text)
+    result = subprocess.run([model, "--width", str(width), "--height", str(height), "--qp", "0",
+                             "--slice-mbs", str(slice_mbs), "--print-floor"],
+                            capture_output=True, text=True, timeout=TIMEOUT)
+    words = result.stdout.split()
+    if result.returncode != 0 or len(words) != 2 or words[0] != "floor":
+        raise CaseError(f"model gave no floor for {width}x{height}: {result.stderr.strip()}")
+    return int(words[1]) + int(text[5:] or "0")
 
 
 def job_registers(job):
@@ -393,10 +432,11 @@ def prepare_case(name, out, model):
             chroma_addr = number(job.get("chroma_addr", str(luma_addr + CHROMA_OFFSET)))
             job["deblock_disable"] = "0" if job.get("deblock", "1") == "1" else "1"
             qp, qp_reg, offset, options = job_registers(job)
-            cap = number(job.get("byte_cap", "0"))
+            cap = byte_cap(model, job.get("byte_cap", "0"), width, height, slice_mbs)
             target = number(job.get("target", "0"))
             bins = nbytes = mb_bits = 0
             flags = 0
+            status = 0
             summary = "refused at push"
 
             if accept:
@@ -420,6 +460,8 @@ def prepare_case(name, out, model):
                     command += ["--rc-enable", "1", "--target-bits", str(target), "--qp-min",
                                 job.get("qp_min", "0"), "--qp-max", job.get("qp_max", "51"),
                                 "--aq-strength", job.get("aq", "0")]
+                if cap:
+                    command += ["--byte-cap", str(cap)]
                 result = subprocess.run(command, capture_output=True, text=True,
                                         timeout=TIMEOUT)
                 if result.returncode != 0:
@@ -432,7 +474,10 @@ def prepare_case(name, out, model):
                     raise CaseError(f"{name}: model reported {nbytes} bytes, wrote {len(stream)}")
                 rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
                 mb_bits = sum(r[48] for r in rows)
-                notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]))
+                reduced = [int(t.split()[4]) for t in open(os.path.join(job_dir, "cap_0.txt"))]
+                status = int(line["status"])
+                notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]),
+                                           reduced)
                 if mbs > 1 and type_changes(rows) == mbs - 1:
                     flags |= JOB_ALTERNATING
                 summary = (f"{nbytes} bytes, {bins} bins, {line['zero_words']} zero words, "
@@ -440,13 +485,17 @@ def prepare_case(name, out, model):
                 if target:
                     summary += (f", {mb_bits} macroblock bits against a target of {target}, "
                                 f"qp {min(r[9] for r in rows)} to {max(r[9] for r in rows)}")
+                if cap:
+                    summary += f", cap {cap}, {sum(reduced)} macroblocks reduced"
                 idr ^= 1
 
             commands.append(
                 f"job {index} {int(accept)} {width} {height} {mbs} {qp} {luma_addr} {chroma_addr} "
                 f"{luma_stride} {chroma_stride} {height << 16 | width} {slice_mbs} {qp_reg} "
                 f"{target} {cap} {options} {bins} {nbytes} {int(job.get('full_push', '0'))} "
-                f"{flags} {mb_bits} {job['name']}")
+                f"{flags} {mb_bits} {status} {job['name']}")
+            if cap and not accept:
+                summary += f", cap {cap}"
             print(f"{name} job {index} {job['name']} {job.get('content', '-')} {width}x{height} "
                   f"qp {qp} slice {slice_mbs}: {summary}")
             jobs[job["name"]] = (index, luma_addr, chroma_addr, luma_stride, chroma_stride,

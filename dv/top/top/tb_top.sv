@@ -582,7 +582,7 @@ module tb_top;
     while (to_verify.size() != 0 && !reset_hit) begin
       report_t report;
       report = to_verify[0];
-      if (report.status == FRAME_COMPLETE) begin
+      if (report.status == FRAME_COMPLETE || report.status == FRAME_CAP_REACHED) begin
         if (report.offset != frame_start % ring_size) begin
           fail($sformatf(
                "%s starts at ring offset %0d, expected %0d",
@@ -595,6 +595,14 @@ module tb_top;
           break;
         end
         check_frame(report.job, frame_start, report.bytes);
+        if (jobs[report.job].byte_cap != 0 && report.bytes > jobs[report.job].byte_cap) begin
+          fail($sformatf(
+               "%s: %0d bytes in the ring, above the byte cap of %0d",
+               jobs[report.job].name,
+               report.bytes,
+               jobs[report.job].byte_cap
+               ));
+        end
         if (jobs[report.job].target_bits != 0) begin
           $display("%s: %s is %0d bits with %0d macroblock bits, target %0d", case_name,
                    jobs[report.job].name, 8 * report.bytes, jobs[report.job].mb_bits,
@@ -626,7 +634,8 @@ module tb_top;
         end
         if (stop > frame_start) begin
           foreach (to_verify[i]) begin
-            if (to_verify[i].status != FRAME_COMPLETE && to_verify[i].status != FRAME_CANCELLED)
+            if (to_verify[i].status != FRAME_COMPLETE && to_verify[i].status != FRAME_CAP_REACHED &&
+                to_verify[i].status != FRAME_CANCELLED)
             begin
               load_bytes(job_file(to_verify[i].job, ".264"), part);
               expected = {expected, part};
@@ -656,7 +665,11 @@ module tb_top;
   function automatic void check_status(queued_t entry, int unsigned status);
     bit started;
     started = u_meter.slot_started[entry.slot];
-    if (status == FRAME_COMPLETE) begin
+    if (status == FRAME_COMPLETE || status == FRAME_CAP_REACHED) begin
+      if (status != jobs[entry.job].status) begin
+        fail($sformatf(
+             "%s reports %0d, model %0d", jobs[entry.job].name, status, jobs[entry.job].status));
+      end
       return;
     end
     if (!aborting) begin
@@ -1132,7 +1145,7 @@ module tb_top;
     int        flags;
     count = $sscanf(
         line,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
         keyword,
         job.index,
         accept,
@@ -1155,9 +1168,10 @@ module tb_top;
         full_push,
         flags,
         job.mb_bits,
+        job.status,
         job.name
     );
-    if (count != 23) begin
+    if (count != 24) begin
       $fatal(1, "bad job line: %s", line);
     end
     job.accept      = accept != 0;

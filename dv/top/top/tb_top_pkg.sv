@@ -42,6 +42,7 @@ package tb_top_pkg;
     bit              full_push;
     bit              alternating;
     longint unsigned mb_bits;
+    int unsigned     status;
     string           name;
   } host_job_t;
 
