@@ -317,7 +317,8 @@ Count       Source
 The escaper keeps the count of zero bytes across the boundary between the slice header and the
 slice data, and takes a data byte only once it is complete, so ``A`` never depends on bits that
 a later macroblock can still change. At the end of every slice the model checks ``A`` of the
-last macroblock against the size of the NAL unit that it writes.
+last macroblock against the size of the NAL unit that it writes, and stops with exit status 4
+when they differ.
 
 Macroblock ``n`` is decided before its coarse decision runs, from the count of ``n - 16``. A
 reduced macroblock still goes through the coarse decision and asks rate control for its QP,
@@ -346,9 +347,10 @@ Bins of a reduced macroblock                                    ``GR``, or ``GR 
 Bytes of the frame                                              ``C``
 =============================================================== ===============================
 
-The macroblock limit of 3,200 bits is not yet enforced by the quantizer, so noise at QP 12 and
-below exceeds ``FB`` and such a capped job stops with exit status 4. The ``cap_limit`` variant
-below holds two such runs and is listed as a known failure.
+The macroblock limit of 3,200 bits is not yet enforced by the quantizer. Uniform noise can
+exceed ``FB`` at QP 18 and below (3,208 bits in a slice of one macroblock at QP 18), and such a
+capped job stops with exit status 4. The ``cap_limit``
+variant below holds two such runs and is listed as a known failure.
 
 Test content
 ------------
