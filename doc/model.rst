@@ -349,8 +349,8 @@ Bytes of the frame                                              ``C``
 
 The macroblock limit of 3,200 bits is not yet enforced by the quantizer. Uniform noise can
 exceed ``FB`` at QP 18 and below (3,208 bits in a slice of one macroblock at QP 18), and such a
-capped job stops with exit status 4. The ``cap_limit``
-variant below holds two such runs and is listed as a known failure.
+capped job stops with exit status 4. The ``cap_limit`` variant below holds three such runs and
+is listed as a known failure.
 
 Test content
 ------------
@@ -598,6 +598,6 @@ data bytes. At 16x4320 and QP 22, 6 of the 27 bytes after the last full macroblo
 emulation prevention bytes, and at 640x480 11 of 71, with a run of nine groups at the end of the
 slice.
 
-The ``cap_limit`` variant runs the lines that start with ``limit``: noise at QP 12 in slices of
-one macroblock and at QP 0, whose full macroblocks exceed ``FB``. It fails until the macroblock
-limit is enforced and is listed in ``dv/known_failures.txt``.
+The ``cap_limit`` variant runs the lines that start with ``limit``: noise at QP 12 and 18 in
+slices of one macroblock and at QP 0 in one slice, whose full macroblocks exceed ``FB``. It
+fails until the macroblock limit is enforced and is listed in ``dv/known_failures.txt``.
