@@ -126,7 +126,7 @@ def recount(trace, frame, units, frame_mbs, slice_mbs):
     return counts
 
 
-def check_frame(trace, frame, units, case, cap, floor):
+def check_frame(trace, frame, units, case, cap):
     width_mbs = (case["width"] + 15) // 16
     frame_mbs = width_mbs * ((case["height"] + 15) // 16)
     slice_mbs = case["slice_mbs"] or frame_mbs
@@ -257,7 +257,7 @@ def run_case(model_path, case, work):
         if len(units) != frames:
             raise CapFailure(f"{len(units)} frames in the stream")
         for frame in range(frames):
-            checked = check_frame(trace, frame, units[frame], case, cap, floor)
+            checked = check_frame(trace, frame, units[frame], case, cap)
             if int(lines[frame]["bytes"]) != checked["size"]:
                 raise CapFailure(f"frame {frame}: model reports {lines[frame]['bytes']} bytes, "
                                  f"the stream holds {checked['size']}")
