@@ -261,7 +261,9 @@ cap             A 176x144 job at its push floor and the same job a byte below it
                 PSLVERR and ERROR.PUSH_INVALID), noise reduced from its second row, the
                 ``corner`` content at 16x4320 whose reduced macroblocks leave ``00 00 03``
                 groups, a capped noise frame pushed right behind an uncapped one, slices of seven
-                macroblocks and of one at the floor, and a cap that is not reached
+                macroblocks and of one at the floor, and a cap that is not reached. Every capped
+                frame is followed by another frame, whose start offset shows that nothing was
+                written past the capped frame's reported size.
 =============== ======================================================================================
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
