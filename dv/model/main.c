@@ -320,7 +320,7 @@ static int64_t shift_floor(int64_t value, int shift) {
   return value >= 0 ? value / divisor : -((-value + divisor - 1) / divisor);
 }
 
-/* max(BX, BG) for lag macroblocks in full, after more reduced and slices_after slices to start */
+/* max(BX, BG) with lag macroblocks in full, then after reduced ones and slices_after to start */
 static int64_t cap_bound(int64_t bytes, int64_t tail, int64_t excess, int64_t lag, int64_t after,
                          int64_t slices_after, int64_t frame_mbs) {
   int64_t bits = lag * CAP_FB + after * CAP_RB + CAP_QB;
