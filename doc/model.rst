@@ -305,8 +305,11 @@ after its ``end_of_slice_flag`` and, for the last macroblock of a slice, after t
 =========== ====================================================================================
 Count       Source
 =========== ====================================================================================
-``K``       Put bits of the slice data writer (the first bit is never written) divided by 8,
-            rounded up after the flush
+``P``       Every bit of the slice data writer while the coder holds outstanding bits, since the
+            first of them is a 0 until a carry comes. Otherwise the written bits in front of the
+            newest 0 written, or 0 when none has been written (the first bit, a 0, is never
+            written).
+``K``       ``P`` divided by 8 and rounded down, or every byte of the slice data after the flush
 ``A``       Bytes of the SPS, the PPS and the earlier slice NAL units, four start-code bytes,
             the NAL header, the slice header, ``K`` data bytes and the emulation prevention
             bytes counted so far in the slice
@@ -315,8 +318,8 @@ Count       Source
 =========== ====================================================================================
 
 The escaper keeps the count of zero bytes across the boundary between the slice header and the
-slice data, and takes a data byte only once it is complete, so ``A`` never depends on bits that
-a later macroblock can still change. At the end of every slice the model checks ``A`` of the
+slice data, and takes the data bytes up to ``K`` only, so ``A`` never depends on bits that a
+later macroblock can still change. At the end of every slice the model checks ``A`` of the
 last macroblock against the size of the NAL unit that it writes, and stops with exit status 4
 when they differ.
 
@@ -594,7 +597,7 @@ one noise macroblock at address 0 (about 250 bytes at QP 22) into a flat field, 
 for the decision of macroblock 16 to reduce the rest of the frame. The reduced macroblocks code
 the same bins over and over, so once their contexts have adapted the coder puts only zero bits
 and the slice data turns into ``00 00 03`` groups, one emulation prevention byte for every two
-data bytes. At 16x4320 and QP 22, 6 of the 27 bytes after the last full macroblock are
+data bytes. At 16x4320 and QP 22, 7 of the 28 bytes after the last full macroblock are
 emulation prevention bytes, and at 640x480 11 of 71, with a run of nine groups at the end of the
 slice.
 

@@ -50,6 +50,8 @@ typedef struct {
   int slices_counted;
   size_t header_bytes;
   size_t data_fed;
+  size_t bits_scanned;
+  size_t newest_zero;
   int zeros;
   int64_t escapes;
   uint64_t bins_before;
@@ -367,6 +369,8 @@ static void cap_slice_start(cap_state *cap, const bit_writer *header, int frame,
   cap->zeros = 0;
   cap->escapes = 0;
   cap->data_fed = 0;
+  cap->bits_scanned = 0;
+  cap->newest_zero = 0;
   cap->header_bytes = bits_bytes(header);
   cap->slices_counted++;
   cap_escape(cap, header->data, 0, cap->header_bytes);
@@ -375,9 +379,22 @@ static void cap_slice_start(cap_state *cap, const bit_writer *header, int frame,
   if (header_nal > CAP_HB) fail_bound(frame, first, "slice header bytes", header_nal, CAP_HB);
 }
 
+/* P, the bits of the slice data in front of its newest 0 */
+static size_t cap_front_bits(cap_state *cap, const cabac_coder *coder, const bit_writer *data) {
+  for (; cap->bits_scanned < data->bits; cap->bits_scanned++) {
+    size_t at = cap->bits_scanned;
+    if (!(data->data[at >> 3] & (0x80 >> (at & 7)))) cap->newest_zero = at;
+  }
+
+  /* The first outstanding bit is a 0 unless a carry comes. Without outstanding bits the newest
+     0 put is taken, or the 0 that firstBitFlag dropped when no 0 was put. */
+  return coder->outstanding > 0 ? data->bits : cap->newest_zero;
+}
+
 static void cap_macroblock_end(cap_state *cap, const cabac_coder *coder, const bit_writer *data,
                                const mb_record *mb, int frame) {
-  size_t complete = mb->last_in_slice ? bits_bytes(data) : data->bits >> 3;
+  size_t front = cap_front_bits(cap, coder, data);
+  size_t complete = mb->last_in_slice ? bits_bytes(data) : front >> 3;
   cap_count *count = &cap->counts[mb->addr];
   uint64_t bins = coder->bins - cap->bins_before;
   uint64_t regular = coder->regular_bins - cap->regular_before;

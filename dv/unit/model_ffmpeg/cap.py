@@ -98,6 +98,7 @@ def recount(trace, frame, units, frame_mbs, slice_mbs):
             coder = top_prepare.Coder(tables, int(item[2]), 1 << 30)
             payload, size = slices[slice_index]
             rbsp, escaped_before = top_prepare.unescape(payload)
+            newest_zero, scanned = None, 0
             data = open(os.path.join(trace, f"slice_{frame}_{slice_index}.bin"), "rb").read()
             end = len(rbsp.rstrip(b"\x00"))
             header = end - len(data)
@@ -115,7 +116,17 @@ def recount(trace, frame, units, frame_mbs, slice_mbs):
             addr = int(item[1])
             last = addr == frame_mbs - 1 or (addr + 1) % slice_mbs == 0
             put = len(coder.bits)
-            complete = -(-put // 8) if last else put // 8
+            fresh = coder.bits[scanned:]
+            if 0 in fresh:
+                newest_zero = put - 1 - fresh[::-1].index(0)
+            scanned = put
+
+            # outstanding bits stand as a 0 and then 1s, and the dropped first bit as a 0
+            if coder.outstanding:
+                front = put
+            else:
+                front = 0 if newest_zero is None else newest_zero
+            complete = -(-put // 8) if last else front // 8
             counted = header + complete
             a = prefix + 5 + counted + sum(escaped_before[:counted])
             t = 0 if last else put + coder.outstanding - 8 * complete
