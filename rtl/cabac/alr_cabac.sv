@@ -93,6 +93,10 @@ module alr_cabac
   desc_t                                        desc_head;
   logic        [              DESC_COUNT_W-1:0] desc_count;
   logic                                         pack_busy;
+  logic                                         upstream_idle;
+  logic                                         stage3_empty;
+  logic                                         seg_final;
+  logic                                         drain_r;
   logic                                         item_push;
   out_item_t                                    item;
   logic                                         out_fifo_ready;
@@ -301,11 +305,29 @@ module alr_cabac
       && (coded_count == '0) && merge_idle && (low_in_flight == '0) && !desc_push && !desc_valid
       && !pack_busy && (out_count == '0) && !o_bits_valid;
 
+  // A segment that ends a slice must reach alr_nal without waiting for more bins, so stage 3
+  // keeps its clock from such a segment until it is empty.
+  assign upstream_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && !bin_valid && hpc_idle
+      && (coded_count == '0);
+  assign stage3_empty = !seg_valid && (low_in_flight == '0) && !desc_push && !desc_valid;
+  assign seg_final = seg_valid && ((seg.kind != SEG_BINS) || seg.stop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      drain_r <= 1'b0;
+    end else begin
+      drain_r <= seg_final || (drain_r && !stage3_empty);
+    end
+  end
+
   // The clock runs only for a step that can be taken in this cycle. Work held up by alr_nal
   // needs no clock until alr_nal takes an item, because every stage after the merge has room.
-  assign o_busy = (i_reg_valid && o_reg_ready) || (i_byp_valid && o_byp_ready)
-      || front_busy || (hpc_busy && !(result_valid && !coded_ready)) || merge_busy || (low_in_flight != '0)
-      || desc_push || o_bits_valid || (desc_valid && out_fifo_ready) || (o_out_valid && i_out_ready);
+  // The last segments of a macroblock wait in stage 3 for the bins of the next one, which then
+  // push them out, so a macroblock does not pay for the depth of stage 3 on its own.
+  assign o_busy = (i_reg_valid && o_reg_ready) || (i_byp_valid && o_byp_ready) || front_busy
+      || (hpc_busy && !(result_valid && !coded_ready)) || o_bits_valid
+      || (o_out_valid && i_out_ready) || ((!upstream_idle || seg_final || drain_r)
+      && (merge_busy || (low_in_flight != '0) || desc_push || (desc_valid && out_fifo_ready)));
 
 `ifndef SYNTHESIS
   a_desc_room :
