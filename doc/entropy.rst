@@ -302,6 +302,24 @@ output FIFO has room, and an item taken by ``alr_nal``. Work held up by ``alr_na
 needs no clock until ``alr_nal`` takes an item. A bypass bin waiting for its regular bin keeps
 no clock either. Between slices the packer keeps up to 7 bits, which need no clock.
 
+Stage 3 (the merge, the low update, the emit stage and the packer) is not clocked for its own
+work while both input FIFOs, the front, stages 1 and 2 and the result FIFO are empty. The last
+segments of a macroblock then wait in stage 3 until the bins of the next macroblock arrive, and
+move on in the cycles that are clocked for those bins. Without the hold, every macroblock of a
+frame bound by the pixel pipeline would keep the clock after its last range result until its
+last segment had passed the whole depth of stage 3. A segment that ends a slice (a slice token, or the segment that holds the stop
+bit) is never held. From that segment on, stage 3 keeps its clock until it is empty, so the
+last bytes and the bin count of a slice reach ``alr_nal`` without waiting for the next slice.
+A cycle with ``o_bits_valid`` high and a cycle in which ``alr_nal`` takes an item are always
+clocked, because the unit on the other side sees each of them exactly once.
+
+The bit count of a macroblock can therefore wait for the first bins of the next macroblock of
+its slice. The row QP of ``alr_rc`` uses the bits through row r-2, and the macroblock after the
+last one of row r-2 never waits for a QP of row r, so the wait adds latency and no deadlock. In
+a frame one macroblock wide under target-bits rate control, macroblock r cannot take its QP
+before macroblock r-1 has reached the coder. A decision that needs the bit count of macroblock
+n must allow for one more macroblock between ``alr_rc`` and the count than the pipeline holds.
+
 Timing
 ~~~~~~
 
@@ -338,18 +356,33 @@ fast corner have not been run on this unit.
 Throughput
 ~~~~~~~~~~
 
-========================================================= ============ =========================
-Figure                                                    Value        Measured by
-========================================================= ============ =========================
-All bins per cycle at QP 22, whole encoder                3.42         ``make test``
-                                                                       (``top.perf``)
-Enable duty of ``alr_cabac`` at QP 37, over the frame     60.9%        ``make test``
-interval                                                               (``top.perf``)
-========================================================= ============ =========================
+Both figures are measured by ``make test`` (``top.perf``), whose targets are at least 3 bins
+per cycle at QP 22 and an enable duty of at most 70% at QP 37. The bins per cycle count
+regular, terminate and bypass bins over the cycles in which a bin channel is valid or
+``alr_cabac`` is busy. The enable duty is the share of the frame interval in which the clock
+gate of ``alr_cabac`` is enabled, with the share of the encode time alone in parentheses.
 
-The ``top.perf`` figure counts regular, terminate and bypass bins over the cycles in which a bin
-channel is valid or ``alr_cabac`` is busy. Cycles in which ``alr_nal`` holds the coder or
-``alr_se`` leaves it without bins are not counted separately by that test.
+========================= ======================================== ==================
+QP                        Frames                                   Enable duty
+========================= ======================================== ==================
+12                        ``edges_12``                             94.1% (94.1%)
+22                        ``textured_22``, ``bars_22``,            86.1% (86.5%)
+                          ``alternating_22``
+27                        ``mixed_27``, ``narrow_27``              98.8% (98.8%)
+37                        ``quadrants_37``, ``mandelbrot_37``      77.0% (79.0%)
+51                        ``diagonal_51``                          22.5% (31.9%)
+========================= ======================================== ==================
+
+At QP 22 the coder takes 3.72 bins per cycle, so that target is met. The duty target at QP 37
+is missed. ``quadrants_37`` carries 552.4 bins per macroblock and is bound by entropy coding.
+Its 17,677 bins at 4.05 bins per cycle need about 4,365 clocked cycles, 93% of its frame
+window of 4,688 cycles, and a faster coder would shorten the window by the same amount.
+``mandelbrot_37`` is bound by the pixel pipeline, and its 2,522 bins at 3.02 bins per cycle
+take about 835 cycles of its 2,048-cycle interval (41%). Together that gives 77%. To reach 70%
+with ``quadrants_37`` as it is, ``mandelbrot_37`` would have to be coded in at most 350 cycles,
+at 7.2 bins per cycle or more, while the range coder takes at most four regular bins a cycle
+(three when all four are MPS). Most frames at QP 12 to 27 are bound by entropy coding, so the
+coder is clocked for most of their window.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes
