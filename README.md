@@ -95,11 +95,11 @@ is reported without failing the run.
 | Pixel-pipeline cycles per macroblock, average | at most 64 | 69.7 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, maximum | at most 96 | 130 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 85.9 | `make test` (`top.perf`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.70 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.72 | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 51.7% / 42.8% / 55.8% / 80.9% | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 51.9% / 43.0% / 56.0% / 77.0% | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 45.3 / 59.1 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.36% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -141,8 +141,10 @@ Each line is a feature not yet built, a missed target or a failing test, with it
   fourth candidate wins every block takes up to 132 cycles in the loop test.
 - `alr_fd` and `alr_rec` are enabled 45.3 and 59.1 cycles per macroblock at QP 37 (target 44).
   `alr_rec` is busy for most of the loop time.
-- The enable duty of `alr_cabac` at QP 37 is 80.9% (target 70%). The QP 37 frames of `top.perf`
-  are entropy bound, so the coder works through most of the frame interval.
+- The enable duty of `alr_cabac` at QP 37 is 77.0% (target 70%). `quadrants_37` is bound by
+  entropy coding and keeps the coder clocked for 93% of its frame window, so the target would
+  need `mandelbrot_37` coded at 7.2 bins per cycle or more, above what the four-bin range coder
+  takes (`doc/entropy.rst`, Throughput).
 - The 12-bin miter of the whole four-bin coder against the one-bin coder is not built. Stages
   1 and 2 are proved equal to it on their own, and stage 3 is checked against the model's coder
   in simulation only. A bounded check of the low update against bin-by-bin updates did not
