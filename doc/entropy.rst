@@ -353,6 +353,11 @@ moves by about 100 ps from one synthesis to the next. The hold slack before cloc
 synthesis is -8.8 ps, from input ports with 20 ps of minimum delay. Placement, routing and the
 fast corner have not been run on this unit.
 
+The table comes from the run before the stage 3 hold was added to ``o_busy``. A run with the hold
+gave 115,971 cells, 13,900 um2 and the same worst slack of +111.8 ps in stage 2. The path into
+``o_busy``, which starts at the valid flag of the terms stage and passes the merge, has
++441.7 ps against its output delay.
+
 Throughput
 ~~~~~~~~~~
 
