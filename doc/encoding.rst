@@ -502,19 +502,24 @@ For each macroblock ``j`` the encoder forms, at the end of ``j`` (after its
 ``end_of_slice_flag`` and, for the last macroblock of a slice, after the flush), four numbers
 that depend only on the stream:
 
-* ``P(j)`` is the number of bits the arithmetic coder has put since the slice start, not
-  counting the first bit dropped by ``firstBitFlag`` (outstanding bits not included), and
-  ``K(j) = floor(P(j) / 8)`` the number of complete bytes of the slice data. For the last
-  macroblock of a slice ``K(j)`` is every byte of the slice data, the byte holding the stop bit
-  included.
+* ``P(j)`` is the number of bits of the slice data in front of the newest 0 bit. The bits are
+  those the arithmetic coder has put since the slice start, followed by its
+  ``bitsOutstanding`` bits written as a 0 and then 1s, which is their value unless a carry
+  resolves them. The first bit dropped by ``firstBitFlag`` is not counted, and ``P(j)`` is 0
+  when that bit is the newest 0. ``K(j) = floor(P(j) / 8)`` is the number of complete bytes
+  of the slice data. For the last macroblock of a slice ``K(j)`` is every byte of the slice
+  data, the byte holding the stop bit included. When ``bitsOutstanding`` is above 0, ``P(j)``
+  is the number of bits put. Otherwise it also leaves out the last 0 put and the 1s put after
+  it, because a coder that carries into the bits it has already shifted out keeps these
+  pending as well.
 * ``A(j)`` is the number of frame bytes up to and including slice data byte ``K(j) - 1`` of
   ``j``'s slice: the SPS, the PPS, every earlier slice NAL unit, this slice's start code, NAL
   header and slice header, its first ``K(j)`` data bytes, and every emulation prevention byte
   inserted before any of these. A ``03`` inserted in front of data byte ``K(j)`` belongs to the
   count of a later macroblock.
 * ``T(j) = B(j) - 8 * K(j)`` when ``j`` is not the last macroblock of its slice, and 0 when it
-  is, with ``B(j)`` as under Bits per macroblock: the bits of the slice through ``j`` not yet in
-  a complete byte (up to seven put bits and the outstanding bits).
+  is, with ``B(j)`` as under Bits per macroblock: the bits of the slice through ``j`` that are
+  not in the first ``K(j)`` bytes.
 * ``E(j) = 3 * G(j) - 32 * X(j)``, where ``G(j)`` counts the bins (regular, bypass and
   terminate) of the frame through ``j`` and ``X(j)`` is ``A(j)`` less the SPS and PPS NAL units
   and less four bytes for the start code of each slice counted: the ``NumBytesInNALunit`` of the
