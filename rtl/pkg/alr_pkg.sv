@@ -254,15 +254,20 @@ package alr_pkg;
   typedef enum logic [1:0] {
     OUT_DATA        = 2'd0,
     OUT_SLICE_START = 2'd1,
-    OUT_SLICE_END   = 2'd2
+    OUT_SLICE_END   = 2'd2,
+    OUT_MB_MARK     = 2'd3
   } out_kind_e;
 
+  // A mark item carries the last bytes before the end of macroblock mb_addr, with tail = T(j)
+  // and bin_count = the slice's bins through that macroblock.
   typedef struct packed {
     out_kind_e                 kind;
     logic [1:0]                count;
     logic [OUT_BYTES-1:0][7:0] data;
     slice_info_t               slice;
     logic [31:0]               bin_count;
+    logic [MB_ADDR_W-1:0]      mb_addr;
+    logic [31:0]               tail;
   } out_item_t;
 
   // bits written for one macroblock, to rate control
