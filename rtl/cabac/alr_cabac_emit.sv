@@ -41,12 +41,16 @@ module alr_cabac_emit
   logic        [     MB_SUM_W-1:0] mb_bits_nxt;
   logic        [    MB_ADDR_W-1:0] mb_addr_r;
   logic        [             31:0] slice_bins_r;
+  logic        [             31:0] slice_bins_nxt;
   slice_info_t                     slice_r;
 
   logic                            desc_valid_r;
   desc_t                           desc_r;
   desc_t                           desc_nxt;
   logic                            desc_push;
+  logic                            mark;
+  logic        [  OUTSTANDING_W:0] pending;
+  desc_t                           desc_marked;
   logic                            bits_valid_r;
   mb_bits_t                        bits_r;
 
@@ -135,6 +139,27 @@ module alr_cabac_emit
     end
   end
 
+  // The mark at a macroblock end counts the bits still held back: the head, unless it is the
+  // dropped first bit and that bit is already known to be put, and the run of ones after it.
+  assign mark = coded && i_info.mb_end && !i_info.stop;
+  assign pending = (OUTSTANDING_W + 1)'(ones_nxt)
+      + (OUTSTANDING_W + 1)'(head_valid_nxt && !(head_dropped_nxt && first_put_nxt));
+  assign slice_bins_nxt = (slice_bins_r > ~32'(i_info.bin_total)) ? '1
+                                                                 : slice_bins_r + 32'(i_info.bin_total);
+
+  always_comb begin
+    desc_marked = desc_nxt;
+    if (!desc_push) begin
+      desc_marked.lead_valid  = 1'b0;
+      desc_marked.run_length  = '0;
+      desc_marked.tail_length = '0;
+    end
+    desc_marked.mark = mark;
+    desc_marked.mark_pending = (pending > (OUTSTANDING_W + 1)'(PENDING_MAX)) ? PENDING_MAX
+                                                                          : 32'(pending);
+    desc_marked.mark_bins = slice_bins_nxt;
+  end
+
   // bits of the macroblock, less the first bit of the slice, which is never written
   always_comb begin
     events_nxt = events_r || (i_info.shift != '0);
@@ -179,15 +204,14 @@ module alr_cabac_emit
             desc_valid_r <= 1'b1;
           end
           default: begin
-            head_valid_r <= head_valid_nxt;
+            head_valid_r   <= head_valid_nxt;
             head_dropped_r <= head_dropped_nxt;
-            ones_r <= ones_nxt;
-            events_r <= events_nxt;
-            first_put_r <= first_put_nxt;
-            first_r <= first_r && (i_info.shift == '0);
-            desc_valid_r <= desc_push;
-            slice_bins_r   <= (slice_bins_r > ~32'(i_info.bin_total)) ? '1
-                                                                 : slice_bins_r + 32'(i_info.bin_total);
+            ones_r         <= ones_nxt;
+            events_r       <= events_nxt;
+            first_put_r    <= first_put_nxt;
+            first_r        <= first_r && (i_info.shift == '0);
+            desc_valid_r   <= desc_push || mark;
+            slice_bins_r   <= slice_bins_nxt;
             if (i_info.mb_end) begin
               mb_bits_r    <= '0;
               mb_addr_r    <= mb_addr_r + 1'b1;
@@ -221,9 +245,11 @@ module alr_cabac_emit
           desc_r.kind       <= DESC_END;
           desc_r.slice      <= slice_r;
           desc_r.run_length <= OUTSTANDING_W'(slice_bins_r);
+          desc_r.mark       <= 1'b1;
+          desc_r.mark_bins  <= slice_bins_r;
         end
         default: begin
-          desc_r <= desc_nxt;
+          desc_r <= desc_marked;
         end
       endcase
     end

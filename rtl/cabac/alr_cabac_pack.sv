@@ -20,34 +20,43 @@ module alr_cabac_pack
   localparam int unsigned COUNT_W = $clog2(CHUNK_BITS + 1);
   localparam int unsigned MERGED_W = CHUNK_BITS + 7;
 
-  logic                     started_r;
-  logic                     started_nxt;
-  logic [OUTSTANDING_W-1:0] run_left_r;
-  logic [OUTSTANDING_W-1:0] run_left_nxt;
-  logic [   TAIL_LEN_W-1:0] tail_done_r;
-  logic [   TAIL_LEN_W-1:0] tail_done_nxt;
-  logic [              6:0] acc_r;
-  logic [              6:0] acc_nxt;
-  logic [              2:0] acc_length_r;
-  logic [              2:0] acc_length_nxt;
+  logic                          started_r;
+  logic                          started_nxt;
+  logic      [OUTSTANDING_W-1:0] run_left_r;
+  logic      [OUTSTANDING_W-1:0] run_left_nxt;
+  logic      [   TAIL_LEN_W-1:0] tail_done_r;
+  logic      [   TAIL_LEN_W-1:0] tail_done_nxt;
+  logic      [              6:0] acc_r;
+  logic      [              6:0] acc_nxt;
+  logic      [              2:0] acc_length_r;
+  logic      [              2:0] acc_length_nxt;
+  logic      [    MB_ADDR_W-1:0] mb_addr_r;
+  logic      [    MB_ADDR_W-1:0] mb_addr_nxt;
+  logic                          end_marked_r;
+  logic                          end_marked_nxt;
+  logic      [             28:0] pending_upper_next;
+  logic      [              3:0] pending_lower;
+  logic      [             31:0] tail;
+  logic                          mark_done;
+  out_item_t                     item;
 
-  logic                     step;
-  logic                     lead;
-  logic [OUTSTANDING_W-1:0] run;
-  logic [   TAIL_LEN_W-1:0] tail_done;
-  logic [   TAIL_LEN_W-1:0] tail_left;
-  logic [      COUNT_W-1:0] room;
-  logic [      COUNT_W-1:0] run_take;
-  logic [      COUNT_W-1:0] tail_take;
-  logic                     done;
-  logic [      COUNT_W-1:0] chunk_length;
-  logic [   CHUNK_BITS-1:0] tail_top;
-  logic [   CHUNK_BITS-1:0] lead_field;
-  logic [   CHUNK_BITS-1:0] run_field;
-  logic [   CHUNK_BITS-1:0] tail_field;
-  logic [   CHUNK_BITS-1:0] chunk;
-  logic [     MERGED_W-1:0] merged;
-  logic [        COUNT_W:0] merged_length;
+  logic                          step;
+  logic                          lead;
+  logic      [OUTSTANDING_W-1:0] run;
+  logic      [   TAIL_LEN_W-1:0] tail_done;
+  logic      [   TAIL_LEN_W-1:0] tail_left;
+  logic      [      COUNT_W-1:0] room;
+  logic      [      COUNT_W-1:0] run_take;
+  logic      [      COUNT_W-1:0] tail_take;
+  logic                          done;
+  logic      [      COUNT_W-1:0] chunk_length;
+  logic      [   CHUNK_BITS-1:0] tail_top;
+  logic      [   CHUNK_BITS-1:0] lead_field;
+  logic      [   CHUNK_BITS-1:0] run_field;
+  logic      [   CHUNK_BITS-1:0] tail_field;
+  logic      [   CHUNK_BITS-1:0] chunk;
+  logic      [     MERGED_W-1:0] merged;
+  logic      [        COUNT_W:0] merged_length;
 
   assign step = i_desc_valid && i_out_ready;
 
@@ -88,60 +97,97 @@ module alr_cabac_pack
     end
   end
 
+  // The accumulator length arrives late, so only three bits are added to it and the upper
+  // part of the tail is selected from an early increment.
+  assign pending_upper_next = i_desc.mark_pending[31:3] + 1'b1;
+  assign pending_lower = {1'b0, i_desc.mark_pending[2:0]} + {1'b0, acc_length_nxt};
+  assign tail = {
+    pending_lower[3] ? pending_upper_next : i_desc.mark_pending[31:3], pending_lower[2:0]
+  };
+
   // bit accumulator, oldest bit at the top
   always_comb begin
-    merged           = {acc_r, {CHUNK_BITS{1'b0}}} | ({chunk, 7'b0} >> acc_length_r);
-    merged_length    = (COUNT_W + 1)'(acc_length_r) + (COUNT_W + 1)'(chunk_length);
+    merged         = {acc_r, {CHUNK_BITS{1'b0}}} | ({chunk, 7'b0} >> acc_length_r);
+    merged_length  = (COUNT_W + 1)'(acc_length_r) + (COUNT_W + 1)'(chunk_length);
 
-    acc_nxt          = acc_r;
-    acc_length_nxt   = acc_length_r;
-    o_out_valid      = 1'b0;
-    o_out_item       = '0;
-    o_out_item.kind  = OUT_DATA;
-    o_out_item.slice = i_desc.slice;
-    o_desc_pop       = 1'b0;
+    acc_nxt        = acc_r;
+    acc_length_nxt = acc_length_r;
+    o_out_valid    = 1'b0;
+    item           = '0;
+    item.kind      = OUT_DATA;
+    item.slice     = i_desc.slice;
+    item.mb_addr   = mb_addr_r;
+    o_desc_pop     = 1'b0;
+    mb_addr_nxt    = mb_addr_r;
+    end_marked_nxt = end_marked_r;
 
     if (step) begin
       unique case (i_desc.kind)
         DESC_START: begin
-          o_out_valid     = 1'b1;
-          o_out_item.kind = OUT_SLICE_START;
-          o_desc_pop      = 1'b1;
+          o_out_valid = 1'b1;
+          item.kind   = OUT_SLICE_START;
+          o_desc_pop  = 1'b1;
+          mb_addr_nxt = i_desc.slice.first_mb;
         end
+
+        // the last macroblock ends after the byte holding the stop bit
         DESC_END: begin
           o_out_valid = 1'b1;
-          if (acc_length_r != '0) begin
-            o_out_item.count   = 2'd1;
-            o_out_item.data[0] = {acc_r, 1'b0};
-            acc_nxt            = '0;
-            acc_length_nxt     = '0;
+          if (!end_marked_r) begin
+            item.kind      = OUT_MB_MARK;
+            item.count     = (acc_length_r != '0) ? 2'd1 : 2'd0;
+            item.data[0]   = {acc_r, 1'b0};
+            item.bin_count = i_desc.mark_bins;
+            acc_nxt        = '0;
+            acc_length_nxt = '0;
+            mb_addr_nxt    = mb_addr_r + 1'b1;
+            end_marked_nxt = 1'b1;
           end else begin
-            o_out_item.kind      = OUT_SLICE_END;
-            o_out_item.bin_count = 32'(i_desc.run_length);
-            o_desc_pop           = 1'b1;
+            item.kind      = OUT_SLICE_END;
+            item.bin_count = 32'(i_desc.run_length);
+            o_desc_pop     = 1'b1;
+            end_marked_nxt = 1'b0;
           end
         end
+
         default: begin
           o_desc_pop = done;
           if (merged_length >= (COUNT_W + 1)'(16)) begin
-            o_out_valid        = 1'b1;
-            o_out_item.count   = 2'd2;
-            o_out_item.data[0] = merged[MERGED_W-1-:8];
-            o_out_item.data[1] = merged[MERGED_W-9-:8];
-            acc_nxt            = merged[6:0];
-            acc_length_nxt     = 3'(merged_length - (COUNT_W + 1)'(16));
+            o_out_valid    = 1'b1;
+            item.count     = 2'd2;
+            item.data[0]   = merged[MERGED_W-1-:8];
+            item.data[1]   = merged[MERGED_W-9-:8];
+            acc_nxt        = merged[6:0];
+            acc_length_nxt = 3'(merged_length - (COUNT_W + 1)'(16));
           end else if (merged_length >= (COUNT_W + 1)'(8)) begin
-            o_out_valid        = 1'b1;
-            o_out_item.count   = 2'd1;
-            o_out_item.data[0] = merged[MERGED_W-1-:8];
-            acc_nxt            = merged[MERGED_W-9-:7];
-            acc_length_nxt     = 3'(merged_length - (COUNT_W + 1)'(8));
+            o_out_valid    = 1'b1;
+            item.count     = 2'd1;
+            item.data[0]   = merged[MERGED_W-1-:8];
+            acc_nxt        = merged[MERGED_W-9-:7];
+            acc_length_nxt = 3'(merged_length - (COUNT_W + 1)'(8));
           end else begin
             acc_nxt        = merged[MERGED_W-1-:7];
             acc_length_nxt = 3'(merged_length);
           end
+
+          // a macroblock ends after the last byte completed by its final descriptor
+          if (i_desc.mark && done) begin
+            o_out_valid    = 1'b1;
+            item.kind      = OUT_MB_MARK;
+            item.bin_count = i_desc.mark_bins;
+            mb_addr_nxt    = mb_addr_r + 1'b1;
+          end
         end
       endcase
+    end
+  end
+
+  assign mark_done = step && (i_desc.kind == DESC_BITS) && i_desc.mark && done;
+
+  always_comb begin
+    o_out_item = item;
+    if (mark_done) begin
+      o_out_item.tail = tail;
     end
   end
 
@@ -152,16 +198,20 @@ module alr_cabac_pack
       tail_done_r  <= '0;
       acc_r        <= '0;
       acc_length_r <= '0;
+      mb_addr_r    <= '0;
+      end_marked_r <= 1'b0;
     end else begin
       started_r    <= started_nxt;
       run_left_r   <= run_left_nxt;
       tail_done_r  <= tail_done_nxt;
       acc_r        <= acc_nxt;
       acc_length_r <= acc_length_nxt;
+      mb_addr_r    <= mb_addr_nxt;
+      end_marked_r <= end_marked_nxt;
     end
   end
 
-  assign o_busy = started_r;
+  assign o_busy = started_r || end_marked_r;
 
 `ifndef SYNTHESIS
   a_start_aligned :

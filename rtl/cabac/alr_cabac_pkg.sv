@@ -89,6 +89,9 @@ package alr_cabac_pkg;
     DESC_END   = 2'd2
   } desc_kind_e;
 
+  // pending bits at a macroblock end saturate here, so that the packer's tail cannot wrap
+  localparam logic [31:0] PENDING_MAX = 32'hffff_fff8;
+
   // bits of one segment: lead bit, a run of its complement, then the tail, oldest bit first
   typedef struct packed {
     desc_kind_e               kind;
@@ -97,6 +100,9 @@ package alr_cabac_pkg;
     logic [OUTSTANDING_W-1:0] run_length;
     logic [TAIL_W-1:0]        tail;
     logic [TAIL_LEN_W-1:0]    tail_length;
+    logic                     mark;
+    logic [31:0]              mark_pending;
+    logic [31:0]              mark_bins;
     slice_info_t              slice;
   } desc_t;
 

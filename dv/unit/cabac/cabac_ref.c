@@ -130,6 +130,7 @@ typedef struct {
     long outstanding;
     int first;
     long written;
+    long newest_zero;
     int puts;
     int last_put;
     int record;
@@ -152,6 +153,9 @@ static int chance(int percent) { return (int)(rnd() % 100) < percent; }
 
 /* coder of clause 9.3.4 */
 static void write_bit(coder_t *c, int bit) {
+    if (!bit) {
+        c->newest_zero = c->written;
+    }
     c->written++;
     if (!c->record) {
         return;
@@ -267,11 +271,30 @@ static void init_slice(coder_t *c, int slice_qp) {
     c->outstanding = 0;
     c->first = 1;
     c->written = 0;
+    c->newest_zero = -1;
     c->byte_count = 0;
     c->bit_fill = 0;
 }
 
 static long bit_position(const coder_t *c) { return c->written + c->outstanding; }
+
+/* P(j) of the byte cap: bits written in front of the newest 0, where outstanding bits count
+   as a 0 followed by ones */
+static long bits_before_newest_zero(const coder_t *c) {
+    if (c->outstanding > 0) {
+        return c->written;
+    }
+    return c->newest_zero < 0 ? 0 : c->newest_zero;
+}
+
+typedef struct {
+    int mb;
+    long bytes;
+    long tail;
+    long bins;
+} mark_t;
+
+static mark_t marks[4096];
 
 /* one regular entry and the bypass bins that follow it */
 typedef struct {
@@ -453,6 +476,8 @@ int main(int argc, char **argv) {
                     slice.first_in_frame, slice.last_in_frame);
         }
         long previous = 0;
+        long slice_bins = 0;
+        int counted = 0;
         for (int mb = 0; mb < mbs; mb++) {
             int last = mb == mbs - 1;
             if (directed && mb == 1) {
@@ -463,6 +488,17 @@ int main(int argc, char **argv) {
                 random_macroblock(&coder, hot_ctx, hot_bin, last);
             }
             long position = bit_position(&coder);
+            for (; counted < entry_count; counted++) {
+                slice_bins += 1 + entries[counted].bypass_count;
+            }
+            marks[mb].mb = slice.first_mb + mb;
+            marks[mb].bins = slice_bins;
+            if (last) {
+                marks[mb].tail = 0;
+            } else {
+                marks[mb].bytes = bits_before_newest_zero(&coder) / 8;
+                marks[mb].tail = position - 8 * marks[mb].bytes;
+            }
             long bits = position - previous;
             previous = position;
             if (!slice.abort) {
@@ -476,16 +512,19 @@ int main(int argc, char **argv) {
         while (coder.bit_fill != 0) {
             write_bit(&coder, 0);
         }
-        long slice_bins = 0;
+        marks[mbs - 1].bytes = coder.byte_count;
         for (int i = 0; i < entry_count; i++) {
             entry_t *e = &entries[i];
-            slice_bins += (e->kind == 'R' || e->kind == 'T') + e->bypass_count;
             total_bins += 1 + e->bypass_count;
             e->bypass[e->bypass_count] = 0;
             fprintf(trace, "%c %d %d %d %d %s\n", e->kind, e->ctx, e->bin, e->mb_end,
                     e->bypass_count, e->bypass_count ? e->bypass : "-");
         }
         if (!slice.abort) {
+            for (int mb = 0; mb < mbs; mb++) {
+                fprintf(expect, "K %d %d %ld %ld %ld\n", slice.job, marks[mb].mb, marks[mb].bytes,
+                        marks[mb].tail, marks[mb].bins);
+            }
             hex_line(expect, coder.bytes, coder.byte_count);
             fprintf(expect, "SE %d %d %d %d %d %ld\n", slice.job, slice.first_mb, slice.qp,
                     slice.first_in_frame, slice.last_in_frame, slice_bins);

@@ -74,11 +74,15 @@ module tb_cabac;
   mb_bits_t    expect_bits          [$];
   int          expect_before        [$];
   int          bits_before          [$];
+  out_item_t   expect_marks         [$];
+  int          expect_mark_slice    [$];
+  int          expect_mark_bytes    [$];
 
   int          stall_percent = 30;
   int          slice_count;
   int          slices_checked = 0;
   int          bits_checked = 0;
+  int          marks_checked = 0;
   int          byte_index = 0;
   bit          in_slice_out = 1'b0;
   bit          discard = 1'b0;
@@ -187,8 +191,12 @@ module tb_cabac;
     int          last_in_frame;
     int          count;
     int          mb;
+    longint      bytes;
+    longint      tail;
+    longint      mark_bins;
     slice_info_t slice;
     mb_bits_t    record;
+    out_item_t   mark;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fgets(
@@ -208,6 +216,16 @@ module tb_cabac;
         record.mb_addr = MB_ADDR_W'(mb);
         record.bits    = MB_BITS_W'(count);
         expect_bits.push_back(record);
+      end else if (line[0] == "K") begin
+        void'($sscanf(line, "K %d %d %d %d %d", job, mb, bytes, tail, mark_bins));
+        mark           = '0;
+        mark.kind      = OUT_MB_MARK;
+        mark.mb_addr   = MB_ADDR_W'(mb);
+        mark.tail      = 32'(tail);
+        mark.bin_count = 32'(mark_bins);
+        expect_marks.push_back(mark);
+        expect_mark_slice.push_back(expect_slice.size() - 1);
+        expect_mark_bytes.push_back(int'(bytes));
       end else if (line.substr(0, 1) == "SE") begin
         void'($sscanf(
             line, "SE %d %d %d %d %d %d", job, first_mb, qp, first_in_frame, last_in_frame, count
@@ -407,6 +425,32 @@ module tb_cabac;
     end
   endtask
 
+  // data byte K(j) is the first byte after the mark
+  task automatic check_mark(out_item_t item, int slice);
+    out_item_t expected;
+    if (marks_checked >= expect_marks.size() || expect_mark_slice[marks_checked] != slice) begin
+      fail($sformatf("slice %0d: unexpected mark of macroblock %0d", slice, item.mb_addr));
+      return;
+    end
+    expected = expect_marks[marks_checked];
+    if (item.mb_addr != expected.mb_addr || byte_index != expect_mark_bytes[marks_checked]
+        || item.tail != expected.tail || item.bin_count != expected.bin_count) begin
+      fail($sformatf(
+           "mark %0d: mb %0d after %0d bytes, tail %0d, %0d bins, expected mb %0d after %0d bytes, tail %0d, %0d bins",
+           marks_checked,
+           item.mb_addr,
+           byte_index,
+           item.tail,
+           item.bin_count,
+           expected.mb_addr,
+           expect_mark_bytes[marks_checked],
+           expected.tail,
+           expected.bin_count
+           ));
+    end
+    marks_checked++;
+  endtask
+
   task automatic check_item(out_item_t item);
     int slice = slices_checked;
     if (discard) return;
@@ -424,10 +468,11 @@ module tb_cabac;
         in_slice_out = 1'b1;
         byte_index   = 0;
       end
-      OUT_DATA: begin
+      OUT_DATA, OUT_MB_MARK: begin
         if (!in_slice_out) fail("data outside a slice");
-        if (item.count == 0 || item.count > 2)
+        if ((item.kind == OUT_DATA) && (item.count == 0 || item.count > 2))
           fail($sformatf("data item of %0d bytes", item.count));
+        if (item.count > 2) fail($sformatf("mark item of %0d bytes", item.count));
         for (int i = 0; i < int'(item.count); i++) begin
           if (byte_index >= expect_data_count[slice]) begin
             fail($sformatf(
@@ -447,6 +492,7 @@ module tb_cabac;
           end
           byte_index++;
         end
+        if (item.kind == OUT_MB_MARK) check_mark(item, slice);
       end
       OUT_SLICE_END: begin
         if (!in_slice_out) fail("slice end outside a slice");
@@ -459,6 +505,13 @@ module tb_cabac;
                ));
         end
         if (item.slice != expect_slice[slice]) fail($sformatf("slice %0d end info", slice));
+        if (marks_checked < expect_marks.size() && expect_mark_slice[marks_checked] == slice) begin
+          fail($sformatf(
+               "slice %0d ended before the mark of macroblock %0d",
+               slice,
+               expect_marks[marks_checked].mb_addr
+               ));
+        end
         if (item.bin_count != 32'(expect_bin_count[slice])) begin
           fail($sformatf(
                "slice %0d: %0d bins, expected %0d", slice, item.bin_count, expect_bin_count[slice]
@@ -622,13 +675,15 @@ module tb_cabac;
       end
     join_none
 
-    wait (slices_checked == expect_slice.size() && bits_checked == expect_bits.size());
+    wait (slices_checked == expect_slice.size() && bits_checked == expect_bits.size()
+        && marks_checked == expect_marks.size());
     repeat (20) @(posedge clk);
     if (!idle) fail("not idle at the end");
     if (in_slice_out) fail("slice left open");
     $display("%0d regular entries and %0d bypass bins sent, %0d cycles, %0d busy, %0d issuing",
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
-    $display("%0d bypass bins checked in order at the merge", merge_bins_checked);
+    $display("%0d bypass bins checked in order at the merge, %0d macroblock marks checked",
+             merge_bins_checked, marks_checked);
     $display(
         "%0d bins in %0d active cycles (%0.2f per cycle), %0d cycles held by the output, %0d short of bypass bins",
         bins_coded, active_cycles, real'(bins_coded) / real'(active_cycles), stalled_cycles,
