@@ -54,7 +54,7 @@ module alr_nal
     input  logic [            1:0] i_bresp
 );
 
-  localparam int unsigned EXCESS_W = 40;
+  localparam int unsigned EXCESS_W = CAP_EXCESS_W;
   localparam int unsigned BINS_W = 34;
 
   typedef enum logic [2:0] {
@@ -81,7 +81,26 @@ module alr_nal
   logic        [                  EXCESS_W-1:0] excess_r;
   logic                                         word_half_r;
   logic        [                          31:0] vcl_bytes;
+  logic        [                          31:0] frame_bytes;
   logic                                         slice_end;
+
+  // stream count at each macroblock end
+  logic                                         mark_take;
+  logic        [                 MB_ADDR_W-1:0] mark_mb_r;
+  logic        [                          31:0] mark_tail_r;
+  logic        [                    BINS_W-1:0] mark_bins_r;
+  logic                                         mark_leave;
+  logic                                         cap_free;
+  logic                                         cap_stage_valid_r;
+  logic                                         cap_stage_move;
+  logic        [                     JOB_W-1:0] cap_job_r;
+  logic        [                 MB_ADDR_W-1:0] cap_mb_r;
+  logic        [                          31:0] cap_bytes_r;
+  logic        [                          31:0] cap_tail_r;
+  logic        [                    BINS_W+1:0] cap_triple_bins_r;
+  logic        [                          31:0] cap_nal_bytes_r;
+  logic                                         cap_valid_r;
+  cap_count_t                                   cap_r;
 
   logic                                         header_start;
   logic                                         header_idle;
@@ -249,9 +268,10 @@ module alr_nal
       end
       ST_DATA: begin
         escape_valid = i_out_valid && (i_out_item.kind != OUT_SLICE_START) && !i_flush;
-        if (i_out_item.kind == OUT_DATA) begin
+        if ((i_out_item.kind == OUT_DATA) || (i_out_item.kind == OUT_MB_MARK)) begin
           escape_in.count = i_out_item.count;
           escape_in.data  = i_out_item.data;
+          escape_in.mark  = i_out_item.kind == OUT_MB_MARK;
           escape_in.vcl   = 1'b1;
         end else begin
           escape_in.slice_end = 1'b1;
@@ -273,21 +293,82 @@ module alr_nal
   end
 
   alr_nal_epb u_epb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_valid    (escape_valid),
-      .o_ready    (escape_ready),
-      .i_bytes    (escape_in),
-      .o_valid    (ring_valid),
-      .i_ready    (ring_ready),
-      .o_bytes    (ring_bytes),
-      .o_vcl_bytes(vcl_bytes)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_valid      (escape_valid),
+      .o_ready      (escape_ready),
+      .i_bytes      (escape_in),
+      .o_valid      (ring_valid),
+      .i_ready      (ring_ready),
+      .o_bytes      (ring_bytes),
+      .o_vcl_bytes  (vcl_bytes),
+      .o_frame_bytes(frame_bytes)
   );
 
   // slice end markers that close no frame carry nothing further
-  assign ring_skip  = ring_valid && (ring_bytes.count == '0) && !ring_bytes.frame_end;
-  assign ring_ready = ring_skip || beat_input_ready;
+  assign ring_skip = ring_valid && (ring_bytes.count == '0) && !ring_bytes.frame_end;
+  assign ring_ready = (ring_skip || beat_input_ready) && (!ring_bytes.mark || cap_free);
+
+  // The rest of a macroblock mark waits beside the escaper, which holds one item at a time.
+  // Its counts are read from the escaper while the mark is in its output register.
+  assign mark_take = (state_r == ST_DATA) && i_out_valid && escape_ready
+      && (i_out_item.kind == OUT_MB_MARK) && !i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (mark_take) begin
+      mark_mb_r   <= i_out_item.mb_addr;
+      mark_tail_r <= i_out_item.tail;
+      mark_bins_r <= (first_in_frame_r ? '0 : frame_bins_r) + BINS_W'(i_out_item.bin_count);
+    end
+  end
+
+  // E(j) = 3 * G(j) - 32 * X(j) takes two stages, the first forming 3 * G(j)
+  assign mark_leave     = ring_valid && ring_bytes.mark && ring_ready;
+  assign cap_free       = !cap_stage_valid_r || !cap_valid_r;
+  assign cap_stage_move = cap_stage_valid_r && (!cap_valid_r || i_cap_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cap_stage_valid_r <= 1'b0;
+      cap_valid_r       <= 1'b0;
+    end else begin
+      if (mark_leave) begin
+        cap_stage_valid_r <= 1'b1;
+      end else if (cap_stage_move) begin
+        cap_stage_valid_r <= 1'b0;
+      end
+      if (cap_stage_move) begin
+        cap_valid_r <= 1'b1;
+      end else if (i_cap_ready) begin
+        cap_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_leave) begin
+      cap_job_r         <= job_r;
+      cap_mb_r          <= mark_mb_r;
+      cap_bytes_r       <= frame_bytes;
+      cap_tail_r        <= mark_tail_r;
+      cap_triple_bins_r <= (BINS_W + 2)'(mark_bins_r) + (BINS_W + 2)'({mark_bins_r, 1'b0});
+      cap_nal_bytes_r   <= vcl_bytes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cap_stage_move) begin
+      cap_r.job     <= cap_job_r;
+      cap_r.mb_addr <= cap_mb_r;
+      cap_r.bytes   <= cap_bytes_r;
+      cap_r.tail    <= cap_tail_r;
+      cap_r.excess  <= $signed(EXCESS_W'(cap_triple_bins_r) - EXCESS_W'({cap_nal_bytes_r, 5'b0}));
+    end
+  end
+
+  assign o_cap_valid = cap_valid_r;
+  assign o_cap       = cap_r;
 
   alr_nal_beat u_beat (
       .i_clk          (i_clk),
@@ -299,7 +380,7 @@ module alr_nal
       .i_sync         (sync),
       .i_sync_offset  (o_ring_wrptr),
       .i_sync_position(committed),
-      .i_valid        (ring_valid && !ring_skip),
+      .i_valid        (ring_valid && !ring_skip && (!ring_bytes.mark || cap_free)),
       .o_ready        (beat_input_ready),
       .i_bytes        (ring_bytes),
       .o_beat_valid   (beat_push),
@@ -374,6 +455,7 @@ module alr_nal
       .i_ring_rdptr  (i_ring_rdptr),
       .i_restart     (i_ring_restart),
       .i_sync        (sync),
+      .i_cap_reached (i_cap_reached),
       .i_chunk_valid (chunk_valid),
       .o_chunk_pop   (chunk_pop),
       .i_chunk       (chunk_head),
@@ -411,25 +493,20 @@ module alr_nal
       .i_bresp       (i_bresp)
   );
 
-  // the stream count for the byte cap is not produced yet (encoding rules, Byte cap)
-  logic unused_cap;
-  assign o_cap_valid = 1'b0;
-  assign o_cap = '0;
-  assign unused_cap = ^{i_cap_ready, i_cap_reached};
-
   // the fill position restarts from the committed pointer once the abort has drained
   assign sync = i_flush && drained;
 
   assign o_idle = drained && (state_r == ST_IDLE) && header_idle && !ring_valid
       && (beat_count == '0) && (chunk_count == '0) && (frame_count == '0) && !o_report_valid
-      && !o_write_error;
+      && !o_write_error && !cap_stage_valid_r && !cap_valid_r;
 
   // a slice waiting for coder bytes or for ring space needs no clock
   assign pad_left = $signed(excess_r) > 0;
   assign o_busy = (i_out_valid && o_out_ready) || i_ring_restart || header_busy
       || ((state_r == ST_HEADER) && header_idle) || (state_r == ST_PAD_SUM)
       || (state_r == ST_PAD_EXCESS) || ((state_r == ST_PAD) && (escape_ready || !pad_left))
-      || ((state_r == ST_END) && escape_ready) || (ring_valid && ring_ready) || axi_busy;
+      || ((state_r == ST_END) && escape_ready) || (ring_valid && ring_ready) || axi_busy
+      || cap_stage_move || (cap_valid_r && i_cap_ready);
 
 `ifndef SYNTHESIS
   a_item_in_slice :
@@ -448,6 +525,28 @@ module alr_nal
       i_out_item
   ))
   else $error("coder item changed while stalled");
+
+  a_cap_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_cap_valid && !i_cap_ready |=> o_cap_valid && $stable(
+      o_cap
+  ))
+  else $error("stream count changed while stalled");
+
+  logic [MB_ADDR_W-1:0] next_mark_mb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (header_start) begin
+      next_mark_mb_r <= i_out_item.slice.first_mb;
+    end else if (mark_take) begin
+      next_mark_mb_r <= next_mark_mb_r + 1'b1;
+    end
+  end
+
+  a_mark_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    mark_take |-> i_out_item.mb_addr == next_mark_mb_r)
+  else $error("mark of macroblock %0d, expected %0d", i_out_item.mb_addr, next_mark_mb_r);
 
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_awvalid && !o_wvalid && !o_bready)

@@ -13,6 +13,8 @@ module alr_nal_axi
     input logic        i_restart,
     input logic        i_sync,
 
+    input logic [JOB_SLOTS-1:0] i_cap_reached,
+
     input  logic   i_chunk_valid,
     output logic   o_chunk_pop,
     input  chunk_t i_chunk,
@@ -283,7 +285,7 @@ module alr_nal_axi
       report_r.job          <= i_frame.job;
       report_r.start_offset <= i_frame.start_offset;
       report_r.bytes        <= i_frame.bytes;
-      report_r.status       <= FRAME_COMPLETE;
+      report_r.status       <= i_cap_reached[i_frame.job] ? FRAME_CAP_REACHED : FRAME_COMPLETE;
     end
   end
 

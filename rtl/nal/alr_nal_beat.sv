@@ -32,6 +32,9 @@ module alr_nal_beat
 
   localparam logic [31:0] BEAT_MASK = ~32'(BEAT_BYTES - 1);
 
+  // macroblock marks are counted before the beats
+  assign unused_mark = i_bytes.mark;
+
   // fill position
   logic [             31:0] beat_offset_r;
   logic [       ADDR_W-1:0] beat_addr_r;
@@ -51,6 +54,7 @@ module alr_nal_beat
 
   logic                     take;
   logic [              2:0] count;
+  logic                     unused_mark;
   logic [    BEAT_LANE_W:0] lane_end;
   logic                     beat_full;
   logic                     frame_end;

@@ -14,10 +14,12 @@ module alr_nal_epb
     input  logic        i_ready,
     output ring_bytes_t o_bytes,
 
-    output logic [31:0] o_vcl_bytes
+    output logic [31:0] o_vcl_bytes,
+    output logic [31:0] o_frame_bytes
 );
 
   logic        [31:0] vcl_bytes_r;
+  logic        [31:0] frame_bytes_r;
   logic        [ 1:0] zeros_r;
   logic        [ 1:0] zeros_nxt;
   logic               out_valid_r;
@@ -37,6 +39,7 @@ module alr_nal_epb
     out_nxt             = '0;
     out_nxt.frame_start = i_bytes.frame_start;
     out_nxt.frame_end   = i_bytes.frame_end;
+    out_nxt.mark        = i_bytes.mark;
     out_nxt.job         = i_bytes.job;
     for (int index = 0; index < OUT_BYTES; index++) begin
       if (index < int'(i_bytes.count)) begin
@@ -89,10 +92,22 @@ module alr_nal_epb
     end
   end
 
-  assign o_vcl_bytes = vcl_bytes_r;
+  // every byte of the frame after escaping, for the byte cap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      frame_bytes_r <= '0;
+    end else if (take && i_bytes.frame_start) begin
+      frame_bytes_r <= 32'(out_nxt.count);
+    end else if (take) begin
+      frame_bytes_r <= frame_bytes_r + 32'(out_nxt.count);
+    end
+  end
 
-  assign o_valid     = out_valid_r;
-  assign o_bytes     = out_r;
+  assign o_vcl_bytes   = vcl_bytes_r;
+  assign o_frame_bytes = frame_bytes_r;
+
+  assign o_valid       = out_valid_r;
+  assign o_bytes       = out_r;
 
 `ifndef SYNTHESIS
   // the cabac data ends in the byte holding the stop bit, so no 03 is owed at the end

@@ -22,6 +22,7 @@ package alr_nal_pkg;
     logic                      frame_start;
     logic                      frame_end;
     logic                      slice_end;
+    logic                      mark;
     logic                      vcl;
     logic [JOB_W-1:0]          job;
   } nal_bytes_t;
@@ -32,6 +33,7 @@ package alr_nal_pkg;
     logic [EP_BYTES-1:0][7:0] data;
     logic                     frame_start;
     logic                     frame_end;
+    logic                     mark;
     logic [JOB_W-1:0]         job;
   } ring_bytes_t;
 

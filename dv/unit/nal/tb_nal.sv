@@ -1,14 +1,21 @@
 module tb_nal;
   import alr_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 1_500_000;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned FULL_HOLD_CYCLES = 6000;
+  localparam int unsigned CAP_HOLD_CYCLES = 400;
 
+  // every macroblock of a slice ends with a mark after mark_bytes[j] data bytes
   class slice_plan;
-    int first_mb;
-    int qp;
-    int bin_total;
-    byte data[$];
+    int     first_mb;
+    int     qp;
+    int     bin_total;
+    int     header_bytes;
+    int     mbs;
+    byte    data         [$];
+    int     mark_bytes   [$];
+    longint mark_tail    [$];
+    longint mark_bins    [$];
   endclass
 
   class frame_plan;
@@ -22,7 +29,19 @@ module tb_nal;
     int        deblock_disable;
     int        level;
     int        idr;
+    bit        cap_reached;
+    int        stream_first;
+    int        stream_length;
+    int        parameter_bytes;
     slice_plan slices          [$];
+  endclass
+
+  // a stream count as received, with the macroblock it belongs to
+  class cap_record;
+    frame_plan  frame;
+    int         slice;
+    int         mark;
+    cap_count_t count;
   endclass
 
   logic                            clk = 1'b0;
@@ -45,6 +64,10 @@ module tb_nal;
   logic                            report_valid;
   frame_report_t                   report;
   logic                            write_error;
+  logic                            cap_valid;
+  logic                            cap_ready = 1'b0;
+  cap_count_t                      cap;
+  logic          [  JOB_SLOTS-1:0] cap_reached = '0;
   logic                            awvalid;
   logic                            awready;
   logic          [   AXI_ID_W-1:0] awid;
@@ -73,6 +96,8 @@ module tb_nal;
   logic                            gated_report_valid;
   frame_report_t                   gated_report;
   logic                            gated_write_error;
+  logic                            gated_cap_valid;
+  cap_count_t                      gated_cap;
   logic                            gated_awvalid;
   logic          [     ADDR_W-1:0] gated_awaddr;
   logic          [  AXI_LEN_W-1:0] gated_awlen;
@@ -102,10 +127,10 @@ module tb_nal;
       .o_report_valid(report_valid),
       .o_report      (report),
       .o_write_error (write_error),
-      .o_cap_valid   (),
-      .i_cap_ready   (1'b1),
-      .o_cap         (),
-      .i_cap_reached ('0),
+      .o_cap_valid   (cap_valid),
+      .i_cap_ready   (cap_ready),
+      .o_cap         (cap),
+      .i_cap_reached (cap_reached),
       .o_awvalid     (awvalid),
       .i_awready     (awready),
       .o_awid        (awid),
@@ -174,7 +199,12 @@ module tb_nal;
   bit            stop_driving = 1'b0;
   bit            driving = 1'b0;
   bit            no_gap = 1'b0;
+  bit            item_taken;
   longint        cycle = 0;
+  byte           host_stream         [$];
+  cap_record     pending_marks       [$];
+  cap_record     received_caps       [$];
+  int            caps_checked = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -206,10 +236,10 @@ module tb_nal;
       .o_report_valid(gated_report_valid),
       .o_report      (gated_report),
       .o_write_error (gated_write_error),
-      .o_cap_valid   (),
-      .i_cap_ready   (1'b1),
-      .o_cap         (),
-      .i_cap_reached ('0),
+      .o_cap_valid   (gated_cap_valid),
+      .i_cap_ready   (cap_ready),
+      .o_cap         (gated_cap),
+      .i_cap_reached (cap_reached),
       .o_awvalid     (gated_awvalid),
       .i_awready     (awready),
       .o_awid        (),
@@ -251,6 +281,7 @@ module tb_nal;
           || gated_wrptr != wrptr || gated_report_valid != report_valid
           || gated_write_error != write_error || gated_awvalid != awvalid
           || gated_wvalid != wvalid || gated_bready != bready
+          || gated_cap_valid != cap_valid || (cap_valid && gated_cap != cap)
           || (report_valid && gated_report != report)
           || (awvalid && (gated_awaddr != awaddr || gated_awlen != awlen))
           || (wvalid && (gated_wdata != wdata || gated_wstrb != wstrb || gated_wlast != wlast)))
@@ -422,6 +453,7 @@ module tb_nal;
                             frame.chroma_offset,
                             frame.chroma_offset
                             ));
+    frame.parameter_bytes = stream.size();
 
     // slices
     foreach (frame.slices[index]) begin
@@ -442,6 +474,7 @@ module tb_nal;
       while (bits.size() % 8 != 0) put_bits(bits, 1, 1);
       payload.delete();
       bits_to_bytes(bits, payload);
+      slice.header_bytes = payload.size();
       foreach (slice.data[byte_index]) payload.push_back(slice.data[byte_index]);
       vcl += put_nal(stream, 8'h65, payload);
       bin_total += slice.bin_total;
@@ -474,9 +507,11 @@ module tb_nal;
     record.job          = JOB_W'(frame.job);
     record.start_offset = 32'(stream_offset);
     record.bytes        = stream.size();
-    record.status       = FRAME_COMPLETE;
+    record.status       = frame.cap_reached ? FRAME_CAP_REACHED : FRAME_COMPLETE;
     if (with_report) expect_reports.push_back(record);
-    stream_offset = (stream_offset + stream.size()) % longint'(ring_size);
+    frame.stream_first  = expect_stream.size();
+    frame.stream_length = stream.size();
+    stream_offset       = (stream_offset + stream.size()) % longint'(ring_size);
     foreach (stream[index]) expect_stream.push_back(stream[index]);
   endfunction
 
@@ -504,6 +539,37 @@ module tb_nal;
     if (slice.data[slice.data.size()-1] == 0) slice.data.push_back(8'h80);
   endfunction
 
+  // Marks have random positions in the data and random tails, which alr_nal passes on. The
+  // last one follows the last byte.
+  function automatic void plan_marks(slice_plan slice);
+    int     mbs = slice.mbs;
+    int     position = 0;
+    longint bin_sum = 0;
+    slice.mark_bytes.delete();
+    slice.mark_tail.delete();
+    slice.mark_bins.delete();
+    for (int mb = 0; mb < mbs - 1; mb++) begin
+      if ($urandom_range(3) != 0) begin
+        position += $urandom_range(2 * slice.data.size() / mbs + 2);
+      end
+      if (position > slice.data.size()) position = slice.data.size();
+      bin_sum += $urandom_range(2 * slice.bin_total / mbs + 1);
+      if (bin_sum > slice.bin_total) bin_sum = slice.bin_total;
+      slice.mark_bytes.push_back(position);
+      slice.mark_bins.push_back(bin_sum);
+      case ($urandom_range(
+          9
+      ))
+        0: slice.mark_tail.push_back(longint'($urandom));
+        1: slice.mark_tail.push_back(0);
+        default: slice.mark_tail.push_back(longint'($urandom_range(7 + 64)));
+      endcase
+    end
+    slice.mark_bytes.push_back(slice.data.size());
+    slice.mark_bins.push_back(slice.bin_total);
+    slice.mark_tail.push_back(0);
+  endfunction
+
   function automatic frame_plan plan_frame(string name, int width, int height, int slice_mbs,
                                            int chroma_offset, int deblock_disable, int max_bytes);
     frame_plan frame = new();
@@ -518,6 +584,7 @@ module tb_nal;
     frame.deblock_disable = deblock_disable;
     frame.level           = 40 + $urandom_range(22);
     frame.idr             = idr_toggle;
+    frame.cap_reached     = $urandom_range(2) == 0;
     idr_toggle ^= 1;
     frame_count++;
     frame_mbs = frame.width_mbs * frame.height_mbs;
@@ -527,6 +594,8 @@ module tb_nal;
       slice.qp       = $urandom_range(51);
       fill_data(slice, 1 + $urandom_range(max_bytes - 1));
       slice.bin_total = 8 * slice.data.size() + $urandom_range(100);
+      slice.mbs       = (first + slice_mbs < frame_mbs) ? slice_mbs : frame_mbs - first;
+      plan_marks(slice);
       frame.slices.push_back(slice);
     end
     return frame;
@@ -540,6 +609,7 @@ module tb_nal;
     out_valid = 1'b1;
     forever begin
       @(posedge clk);
+      item_taken = out_ready && rst_n;
       if (out_ready || stop_driving || !rst_n) break;
     end
     @(negedge clk);
@@ -560,9 +630,12 @@ module tb_nal;
     jobs[frame.job].deblock_disable  = 1'(frame.deblock_disable);
     jobs[frame.job].level_idc        = 8'(frame.level);
     jobs[frame.job].idr_pic_id       = 1'(frame.idr);
+    cap_reached[frame.job]           = 1'b0;
     foreach (frame.slices[index]) begin
       slice_plan slice = frame.slices[index];
       int        position = 0;
+      int        mark = 0;
+      int        count;
       item                      = '0;
       item.slice.job            = JOB_W'(frame.job);
       item.slice.first_mb       = MB_ADDR_W'(slice.first_mb);
@@ -571,13 +644,32 @@ module tb_nal;
       item.slice.last_in_frame  = index == frame.slices.size() - 1;
       item.kind                 = OUT_SLICE_START;
       send_item(item);
-      while (position < slice.data.size() && !stop_driving) begin
-        item.kind    = OUT_DATA;
-        item.count   = (position + 1 < slice.data.size() && $urandom_range(2) != 0) ? 2'd2 : 2'd1;
-        item.data[0] = slice.data[position];
-        item.data[1] = (item.count == 2) ? slice.data[position+1] : 8'h00;
+      // rate control sets the flag of the job slot during the frame
+      if (index == 0) cap_reached[frame.job] = frame.cap_reached;
+      while ((position < slice.data.size() || mark < slice.mbs) && !stop_driving) begin
+        count = (position + 1 < slice.data.size() && $urandom_range(2) != 0) ? 2 : 1;
+        if (mark < slice.mbs && slice.mark_bytes[mark] - position <= count) begin
+          count          = slice.mark_bytes[mark] - position;
+          item.kind      = OUT_MB_MARK;
+          item.mb_addr   = MB_ADDR_W'(slice.first_mb + mark);
+          item.tail      = 32'(slice.mark_tail[mark]);
+          item.bin_count = 32'(slice.mark_bins[mark]);
+        end else begin
+          item.kind = OUT_DATA;
+        end
+        item.count   = 2'(count);
+        item.data[0] = (count > 0) ? slice.data[position] : 8'h00;
+        item.data[1] = (count > 1) ? slice.data[position+1] : 8'h00;
         send_item(item);
-        position += int'(item.count);
+        if (item.kind == OUT_MB_MARK && item_taken) begin
+          cap_record record = new();
+          record.frame = frame;
+          record.slice = index;
+          record.mark  = mark;
+          pending_marks.push_back(record);
+          mark++;
+        end
+        position += count;
       end
       if (stop_driving) break;
       item.kind      = OUT_SLICE_END;
@@ -589,7 +681,16 @@ module tb_nal;
     driving = 1'b0;
   endtask
 
+  function automatic bit report_pending(int job);
+    foreach (expect_reports[index]) begin
+      if (int'(expect_reports[index].job) == job) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a job slot is used again only after the report of its previous frame
   task automatic run_frame(frame_plan frame);
+    while (report_pending(frame.job)) @(posedge clk);
     $display("%0t: frame %0d %s, %0d slices", $time, frame_count, frame.name, frame.slices.size());
     expect_frame(frame, 1'b1);
     drive_frame(frame);
@@ -603,6 +704,7 @@ module tb_nal;
       while (u_ring.host_bytes.size() != 0 && checking) begin
         byte value = u_ring.host_bytes.pop_front();
         if (recording) recorded.push_back(value);
+        host_stream.push_back(value);
         if (expect_index >= expect_stream.size()) begin
           fail($sformatf("host read byte %02h beyond the %0d expected", value, expect_stream.size()
                ));
@@ -652,11 +754,137 @@ module tb_nal;
     end
   endtask
 
+  // stream counts in the order of the marks taken, with random and long stalls
+  task automatic drive_cap_ready();
+    forever begin
+      @(negedge clk);
+      if ($urandom_range(499) == 0) begin
+        cap_ready = 1'b0;
+        repeat (CAP_HOLD_CYCLES) @(negedge clk);
+      end
+      cap_ready = $urandom_range(99) >= stall_percent;
+    end
+  endtask
+
+  task automatic collect_caps();
+    forever begin
+      @(posedge clk);
+      if (rst_n && !flush && cap_valid && cap_ready) begin
+        if (pending_marks.size() == 0) begin
+          fail($sformatf("stream count of job %0d mb %0d without a mark", cap.job, cap.mb_addr));
+        end else begin
+          cap_record record = pending_marks.pop_front();
+          record.count = cap;
+          received_caps.push_back(record);
+        end
+      end
+    end
+  endtask
+
+  // marks of a cut frame may lose their counts
+  task automatic forget_caps(frame_plan frame);
+    cap_record kept[$];
+    foreach (pending_marks[index]) begin
+      if (pending_marks[index].frame != frame) kept.push_back(pending_marks[index]);
+    end
+    pending_marks = kept;
+    kept.delete();
+    foreach (received_caps[index]) begin
+      if (received_caps[index].frame != frame) kept.push_back(received_caps[index]);
+    end
+    received_caps = kept;
+  endtask
+
+  // A(j) is found in the bytes the host read back: the position of the first byte of the
+  // slice NAL unit that carries raw payload byte header + K(j), or of the 03 in front of it.
+  task automatic check_cap(cap_record record);
+    frame_plan  frame = record.frame;
+    slice_plan  slice = frame.slices[record.slice];
+    int         first = frame.stream_first;
+    int         last = frame.stream_first + frame.stream_length;
+    int         starts                                          [$];
+    int         payload_first;
+    int         payload_last;
+    int         target;
+    int         raw = 0;
+    int         zeros = 0;
+    int         found = -1;
+    longint     bin_sum = 0;
+    longint     nal_bytes;
+    cap_count_t want;
+    if (last > host_stream.size()) begin
+      fail($sformatf("frame of job %0d not read back", frame.job));
+      return;
+    end
+    for (int index = first; index + 3 < last; index++) begin
+      if (host_stream[index] == 0 && host_stream[index+1] == 0 && host_stream[index+2] == 0
+          && host_stream[index+3] == 1)
+        starts.push_back(index);
+    end
+    if (starts.size() != 2 + frame.slices.size()) begin
+      fail($sformatf("%0d start codes in a frame of %0d slices", starts.size(), frame.slices.size()
+           ));
+      return;
+    end
+    payload_first = starts[2+record.slice] + 5;
+    payload_last  = (record.slice + 1 < frame.slices.size()) ? starts[3+record.slice] : last;
+    target        = slice.header_bytes + slice.mark_bytes[record.mark];
+    for (int index = payload_first; index < payload_last && found < 0; index++) begin
+      if (zeros == 2 && host_stream[index] == 8'h03) begin
+        if (raw == target) found = index;
+        zeros = 0;
+      end else begin
+        if (raw == target) found = index;
+        zeros = (host_stream[index] != 0) ? 0 : ((zeros == 2) ? 2 : zeros + 1);
+        raw++;
+      end
+    end
+    if (found < 0 && raw == target) found = payload_last;
+    if (found < 0) begin
+      fail($sformatf("raw byte %0d beyond slice %0d", target, record.slice));
+      return;
+    end
+    for (int index = 0; index < record.slice; index++) bin_sum += frame.slices[index].bin_total;
+    bin_sum += slice.mark_bins[record.mark];
+    nal_bytes    = longint'(found - starts[2]) - 4 * (record.slice + 1);
+    want.job     = JOB_W'(frame.job);
+    want.mb_addr = MB_ADDR_W'(slice.first_mb + record.mark);
+    want.bytes   = 32'(found - first);
+    want.tail    = 32'(slice.mark_tail[record.mark]);
+    want.excess  = CAP_EXCESS_W'(3 * bin_sum - 32 * nal_bytes);
+    if (record.count != want) begin
+      fail($sformatf(
+           "count job %0d mb %0d: bytes %0d tail %0d excess %0d, expected job %0d mb %0d bytes %0d tail %0d excess %0d",
+           record.count.job,
+           record.count.mb_addr,
+           record.count.bytes,
+           record.count.tail,
+           record.count.excess,
+           want.job,
+           want.mb_addr,
+           want.bytes,
+           want.tail,
+           want.excess
+           ));
+    end
+    caps_checked++;
+  endtask
+
+  task automatic check_caps();
+    if (pending_marks.size() != 0) begin
+      fail($sformatf("%0d marks without a stream count", pending_marks.size()));
+      pending_marks.delete();
+    end
+    foreach (received_caps[index]) check_cap(received_caps[index]);
+    received_caps.delete();
+  endtask
+
   task automatic wait_drained();
     while (expect_index != expect_stream.size() || expect_reports.size() != 0 || !idle) begin
       @(posedge clk);
     end
     @(negedge clk);
+    check_caps();
   endtask
 
   // abort as the register block runs it, flush until the unit has been idle for a cycle
@@ -710,6 +938,7 @@ module tb_nal;
       while (error_pulses == 0) @(posedge clk);
       abort();
     end
+    forget_caps(frame);
   endtask
 
   // reset with bursts in flight, the next frame starts in the first cycle after it
@@ -727,6 +956,7 @@ module tb_nal;
     while (driving) @(negedge clk);
     stop_driving = 1'b0;
     repeat (2) @(negedge clk);
+    forget_caps(frame);
     u_ring.host_bytes.delete();
     while (expect_stream.size() > expect_index) void'(expect_stream.pop_back());
     stream_offset = 0;
@@ -788,6 +1018,8 @@ module tb_nal;
         $fatal(1, "watchdog: %0d of %0d bytes, %0d reports", expect_index, expect_stream.size(),
                reports_seen);
       end
+      drive_cap_ready();
+      collect_caps();
     join_none
 
     repeat (4) @(negedge clk);
@@ -801,10 +1033,12 @@ module tb_nal;
     run_frame(frame);
     frame                = plan_frame("carry", 48, 32, 6, -3, 0, 10);
     frame.slices[0].data = carry_data;
+    plan_marks(frame.slices[0]);
     run_frame(frame);
-    // enough bins for cabac_zero_words
+    // enough bin_sum for cabac_zero_words
     frame                     = plan_frame("zero words", 16, 16, 1, 0, 1, 40);
     frame.slices[0].bin_total = 3000;
+    plan_marks(frame.slices[0]);
     run_frame(frame);
     for (int index = 0; index < 6; index++) begin
       run_frame(plan_frame(
@@ -911,6 +1145,8 @@ module tb_nal;
     if (u_ring.continued_beats == 0) fail("no frame continued in a partly written beat");
     if (u_ring.most_pending < 2) fail("never more than one burst pending");
     if (u_ring.errors != 0) fail($sformatf("%0d protocol errors at the ring", u_ring.errors));
+    $display("%0d stream counts checked", caps_checked);
+    if (caps_checked == 0) fail("no stream count checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
