@@ -251,6 +251,41 @@ cycle. A long run or a long tail is taken over several cycles. At the slice end 
 bits are padded with zeros to a byte, then ``OUT_SLICE_END`` follows with the slice's bin count.
 ``data[0]`` is the first byte of an item in stream order.
 
+=================== ======================================================================
+Item kind           Fields
+=================== ======================================================================
+``OUT_SLICE_START`` ``slice``
+``OUT_DATA``        ``count`` (1 or 2) and ``data``
+``OUT_MB_MARK``     ``count`` (0 to 2) and ``data`` of the bytes before the end of
+                    macroblock ``mb_addr``, ``tail`` (T(j)) and ``bin_count`` (bins of the
+                    slice through the macroblock)
+``OUT_SLICE_END``   ``bin_count`` (bins of the slice)
+=================== ======================================================================
+
+Macroblock marks
+~~~~~~~~~~~~~~~~
+
+The byte cap needs to know where every macroblock ends in the stream (Encoding rules, Byte
+cap). The segment that closes a macroblock always leaves the emit stage as a descriptor, with
+no bits when none became final, and the descriptor carries a mark with the pending bits and the
+slice's bins through the macroblock. The pending bits are the head and the run of 1s after it.
+The head is not counted when it is the dropped first bit and that bit is already known to be
+put, because ``B`` no longer counts it then. The head is the newest 0 of the stream, so the
+bits in front of it, which have all left the emit stage, are exactly ``P(j)``.
+
+The packer sends the mark as an ``OUT_MB_MARK`` item in the cycle in which it finishes the
+descriptor. The item also carries the bytes completed in that cycle, so a mark takes no cycle
+of its own, and ``K(j)`` bytes of the slice have left before it. Its ``tail`` is the pending
+bits plus the bits left in the packer, which is ``T(j)``. The bit count arrives late in the
+cycle, so only its three bits are added, and the upper part of ``tail`` is chosen between the
+pending bits and an increment formed ahead. For the last macroblock of a slice the slice end
+descriptor carries the mark. It first sends ``OUT_MB_MARK`` with the padded last byte and a
+``tail`` of 0, and then ``OUT_SLICE_END`` in the next cycle. ``mb_addr`` is counted in the
+packer from ``first_mb`` of the slice start.
+
+The pending bits saturate at 2^32 - 8, so that ``tail`` never wraps. A run of outstanding bits
+that long needs more than 2^32 renormalization events in one slice.
+
 FIFOs and counters
 ~~~~~~~~~~~~~~~~~~
 
@@ -264,8 +299,8 @@ Regular group FIFO     8       187          Absorbs bursts of ``alr_se``
 Bypass group FIFO      8       12           Absorbs bursts of ``alr_se``
 Stage 2 result FIFO    2       156          Registered ready towards stage 2
 Bypass buffer          16      1            A group can be added while 8 bins are taken
-Descriptor FIFO        16      106          Seven segments in flight plus room to keep issuing
-Output FIFO            2       79           Registered ready towards ``alr_nal``
+Descriptor FIFO        16      171          Seven segments in flight plus room to keep issuing
+Output FIFO            2       128          Registered ready towards ``alr_nal``
 ====================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
@@ -278,6 +313,7 @@ Run left in the packer      33     Same as the outstanding run
 Bits of a macroblock        17     16-bit result and a saturation bit
 Bins of a slice             32     Saturating, at most about 2.4e9 in an 8K slice
 Macroblock address          17     129,600 macroblocks at 7680 x 4320
+Pending bits of a mark      32     Saturating at 2^32 - 8, see Macroblock marks
 =========================== ====== =========================================================
 
 The outstanding run never exceeds the number of renormalization events since the slice start,
@@ -375,7 +411,10 @@ Verification
 The testbench ``dv/unit/cabac/tb_cabac.sv`` drives random regular, bypass and terminate bins
 from ``cabac_ref``, a C coder written from clause 9.3.4 of the standard, with random gaps on
 both input channels and random and long stalls on the output, and compares every byte, every
-slice end and every bit count with it. The coder runs on a clock gated by its own ``o_busy``,
+slice end and every bit count with it. Every mark is compared too: the macroblock address, its
+place after exactly ``K(j)`` data bytes, ``T(j)`` and the slice's bins through the macroblock.
+``cabac_ref`` finds ``P(j)`` from the bits it has written and its outstanding count, without
+the emit stage's notion of a head. The coder runs on a clock gated by its own ``o_busy``,
 so a busy flag that drops while work is pending fails the comparison. Aborts alternate between
 a flush and a reset. The testbench also checks the bypass order at the merge: every run must
 continue the bypass stream, a regular bin may leave only once the bypass bins of the bin before
@@ -392,6 +431,9 @@ Variant      Stimulus
 ``slow``     10 slices, 75% stalls
 ``nobypass`` 10 slices, regular and terminate bins only
 ============ ===================================================================
+
+The variants check 37, 43, 29 and 27 marks. In the first three, two slices each hold a directed
+run of 90 or 150 outstanding bits.
 
 The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
 result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and
@@ -502,6 +544,34 @@ frame's macroblocks prepared at the slice start, and then sends one ``cabac_zero
 ``00 00 03`` for each 96 of the excess, subtracting 96 per word. The sum of bins has 34 bits and
 the excess 40 bits, signed.
 
+Stream count
+~~~~~~~~~~~~
+
+``alr_nal`` turns every ``OUT_MB_MARK`` into a ``cap_count_t`` on ``o_cap`` for the byte cap in
+``alr_rc`` (Encoding rules, Byte cap). A mark passes the escaper with its bytes like a data
+item. The escaper counts every byte of the frame after escaping, from the first start code on,
+and the bytes of the frame's slice NAL units. While the mark is in the escaper's output register
+these two counts are ``A(j)`` and ``X(j)``. A ``03`` owed in front of data byte ``K(j)`` is
+inserted only when that byte arrives, so it is not counted. ``G(j)`` is the sum of the bins of
+the earlier slices of the frame and the bins that the mark carries, formed when the mark is
+taken from the coder.
+
+================ ====================================================================
+Field            Value
+================ ====================================================================
+``job``          Job slot of the frame
+``mb_addr``      Macroblock ``j``
+``bytes``        ``A(j)``
+``tail``         ``T(j)``, as the coder gave it
+``excess``       ``E(j) = 3 * G(j) - 32 * X(j)``, 40 bits, signed
+================ ====================================================================
+
+The count goes through two register stages, the first of which forms ``3 * G(j)`` and the
+second the difference. The first stage takes a mark when it is empty or the second stage is
+empty, so when ``alr_rc`` holds ``i_cap_ready`` low the mark stays in the escaper and the writer
+stalls, and no count is lost. Counts are sent for every macroblock of every frame, capped or
+not, in stream order. A flush drops the counts that have not been taken.
+
 Beats and chunks
 ~~~~~~~~~~~~~~~~
 
@@ -551,8 +621,14 @@ Report field        Value
 ``job``             Job slot of the frame
 ``start_offset``    Ring offset of the first start code byte of the frame
 ``bytes``           Bytes of the frame, from the SPS start code to the last byte
-``status``          ``FRAME_COMPLETE``
+``status``          ``FRAME_CAP_REACHED`` when ``i_cap_reached`` of the job slot is
+                    set as the report leaves, otherwise ``FRAME_COMPLETE``
 =================== ============================================================
+
+``alr_rc`` sets ``i_cap_reached`` of a slot when it reduces a macroblock of the slot's frame, long
+before the frame's last byte reaches the writer, and clears it when the next frame of that slot
+starts in ``alr_rc``. A slot is not used again before the report of its frame is acknowledged,
+so the flag always belongs to the frame being reported.
 
 A response of SLVERR or DECERR pulses ``o_write_error`` once, and no report follows it until
 the abort that ``alr_regs`` starts. The pointer still moves over the failed burst.
@@ -566,6 +642,8 @@ Chunk FIFO           8       77           Chunks waiting for ring space
 Frame FIFO           4       98           One frame per job slot
 Burst length queue   4       5            One per burst waiting for data
 Response queue       4       40           One per burst waiting for its response
+Count stages         2       151, 123     A count waits on ``i_cap_ready`` while the next one
+                                          is formed
 ==================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
@@ -597,8 +675,10 @@ Clock gating
 
 ``alr_nal``'s ``o_busy`` is high only in cycles in which a register of the writer changes: an
 item taken from the coder, a header step, a byte group passed through the escaper or into a
-beat, a padding step, a burst issued, an address, data beat or response handshake, a frame
-report, an error pulse, ``i_ring_restart`` and the resynchronisation after an abort. The clock
+beat, a padding step, a count moving between its stages, a count taken by ``alr_rc``, a burst
+issued, an address, data beat or response handshake, a frame report, an error pulse,
+``i_ring_restart`` and the resynchronisation after an abort. A count waiting on ``i_cap_ready``
+needs no clock. The clock
 stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
 stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
 ``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
@@ -640,6 +720,19 @@ busy flags, write pointer, reports and error pulses, and the same address or wri
 it is valid. The host's read pointer reaches both writers after random holds of up to 40
 cycles, so a chunk that waits for ring space often sees a single move of it.
 
+Every slice carries one mark per macroblock, at random byte positions and with random tails and
+bin counts, some carrying bytes and some not, and the last one after the last byte. The
+testbench finds ``A(j)`` in the bytes the host reads back from the ring: it locates the slice's
+NAL unit by its start code, removes the emulation prevention bytes while it walks the payload,
+and stops at raw payload byte ``H + K(j)`` (``H`` the slice header bytes it wrote), or at the
+``03`` in front of it. ``X(j)`` is the same position less the bytes in front of the first slice
+start code and four bytes per slice start code, and ``E(j)`` follows from the bins it sent.
+Every count on ``o_cap`` is compared, in order, with these values. ``i_cap_ready`` is low in a
+share of cycles equal to the stall setting and sometimes for 400 cycles at a time. About a third
+of the frames get ``i_cap_reached`` set for their slot after their first slice starts, and their
+report must have ``FRAME_CAP_REACHED``. A slot is used again only after the report of its
+previous frame, as ``alr_regs`` does.
+
 ==================== ===========================================================================
 Case                 Covered by
 ==================== ===========================================================================
@@ -656,13 +749,18 @@ Partial beats        Every frame end, and the next frame's burst starting inside
 Abort                Flush with bursts in flight, the next frame continues at the pointer
 Write error          SLVERR on two bursts, one error pulse, no report, abort
 Reset                Reset with bursts in flight, an item in the first cycle after it
+Stream counts        Every macroblock of every frame, 139,000 counts including the
+                     7680x4320 frame, ``i_cap_ready`` stalls, counts of cut frames dropped
+Report status        ``FRAME_CAP_REACHED`` and ``FRAME_COMPLETE`` by ``i_cap_reached``
 ==================== ===========================================================================
 
 ================================= ========= ===================================================
 Run                               Result    Notes
 ================================= ========= ===================================================
-``nal.stall`` (20% stalls)        pass      ffmpeg header check passes
-``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes
+``nal.stall`` (20% stalls)        pass      ffmpeg header check passes, 139,153 counts
+                                            checked
+``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes, 139,115 counts
+                                            checked
 ================================= ========= ===================================================
 
 Lint (Verilator ``-Wall`` and slang) and the elaboration checks are clean for the writer.

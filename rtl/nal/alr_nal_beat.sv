@@ -32,9 +32,6 @@ module alr_nal_beat
 
   localparam logic [31:0] BEAT_MASK = ~32'(BEAT_BYTES - 1);
 
-  // macroblock marks are counted before the beats
-  assign unused_mark = i_bytes.mark;
-
   // fill position
   logic [             31:0] beat_offset_r;
   logic [       ADDR_W-1:0] beat_addr_r;
@@ -54,7 +51,6 @@ module alr_nal_beat
 
   logic                     take;
   logic [              2:0] count;
-  logic                     unused_mark;
   logic [    BEAT_LANE_W:0] lane_end;
   logic                     beat_full;
   logic                     frame_end;
@@ -199,6 +195,10 @@ module alr_nal_beat
       frame_bytes_r <= frame_bytes_r + 32'(count);
     end
   end
+
+  // macroblock marks are counted before the beats
+  logic unused_mark;
+  assign unused_mark = i_bytes.mark;
 
 `ifndef SYNTHESIS
   a_end_alone :
