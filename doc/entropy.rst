@@ -31,8 +31,9 @@ Module                    Contents
 ``alr_cabac_hpc_range``   Stage 2: group register, the four paths, range register, results
 ``alr_cabac_merge``       Bypass buffer, segments of regular bins with their bypass runs
 ``alr_cabac_low``         Addends, positions, carry-save sum, low register, bits leaving low
-``alr_cabac_emit``        Outstanding bits, descriptors, bits per macroblock, bins per slice
-``alr_cabac_pack``        Bit packer, one or two bytes per cycle
+``alr_cabac_emit``        Outstanding bits, descriptors, bits per macroblock, bins per slice,
+                          pending bits at each macroblock end
+``alr_cabac_pack``        Bit packer, one or two bytes per cycle, macroblock marks
 ``alr_cabac_hpc_pkg``     Types, Tables 9-44 and 9-45 of the standard, pre-normalized tables
 ``alr_cabac_pkg``         Types and sizes of stage 3
 ``alr_cabac_init_rom``    I-slice (m, n) table, generated
@@ -505,9 +506,11 @@ into a beat assembler and the AXI write manager.
 ===================== ========================================================================
 Module                Contents
 ===================== ========================================================================
-``alr_nal``           Slice sequencing, ``cabac_zero_word`` padding, FIFOs, idle and busy
+``alr_nal``           Slice sequencing, ``cabac_zero_word`` padding, stream counts, FIFOs, idle
+                      and busy
 ``alr_nal_hdr``       Start codes, NAL headers, SPS, PPS and slice header, bit writer
-``alr_nal_epb``       Emulation prevention, two bytes in and up to three out per cycle
+``alr_nal_epb``       Emulation prevention, two bytes in and up to three out per cycle, frame
+                      and slice NAL byte counts
 ``alr_nal_beat``      Assembles 8-byte beats and closes chunks of at most one burst
 ``alr_nal_axi``       Burst issue, write data, responses, ring pointer and frame reports
 ===================== ========================================================================
