@@ -701,8 +701,11 @@ Register                                          Module            Reason
 ``write_error_r``                                                   and error pulses
 ================================================= ================= ==========================
 
-``gap_r`` and ``free_r`` load in every cycle in which a chunk is offered, because the host may
-move its read pointer in any cycle.
+``gap_r``, ``free_r`` and ``rdptr_r`` load in every cycle in which a chunk is offered, because
+the host may move its read pointer in any cycle. The wake-up compares ``i_ring_rdptr`` with
+``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
+``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
+point.
 
 Verification
 ------------

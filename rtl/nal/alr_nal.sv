@@ -502,11 +502,12 @@ module alr_nal
 
   // a slice waiting for coder bytes or for ring space needs no clock
   assign pad_left = $signed(excess_r) > 0;
+  // the wake-up on a moved read pointer in axi_busy is the late term, so it goes last
   assign o_busy = (i_out_valid && o_out_ready) || i_ring_restart || header_busy
       || ((state_r == ST_HEADER) && header_idle) || (state_r == ST_PAD_SUM)
       || (state_r == ST_PAD_EXCESS) || ((state_r == ST_PAD) && (escape_ready || !pad_left))
-      || ((state_r == ST_END) && escape_ready) || (ring_valid && ring_ready) || axi_busy
-      || cap_stage_move || (cap_valid_r && i_cap_ready);
+      || ((state_r == ST_END) && escape_ready) || (ring_valid && ring_ready) || cap_stage_move
+      || (cap_valid_r && i_cap_ready) || axi_busy;
 
 `ifndef SYNTHESIS
   a_item_in_slice :

@@ -77,6 +77,7 @@ module alr_nal_axi
   logic          [              1:0] hold_r;
   logic          [             31:0] gap_r;
   logic          [             31:0] free_r;
+  logic          [             31:0] rdptr_r;
   logic          [             31:0] gap;
   logic                              rdptr_moved;
   logic                              free_stale_r;
@@ -123,12 +124,16 @@ module alr_nal_axi
 
   // free bytes between the issue point and the host read pointer, one byte kept empty
   assign gap         = i_ring_rdptr + ~issue_offset_r;
-  assign rdptr_moved = (gap != gap_r);
+
+  // The wake-up compares the read pointer itself rather than the gap, so that no adder lies
+  // between i_ring_rdptr and o_busy. A move of the issue point is covered by the hold.
+  assign rdptr_moved = i_ring_rdptr != rdptr_r;
 
   always_ff @(posedge i_clk) begin
     if (i_chunk_valid) begin
-      gap_r  <= gap;
-      free_r <= gap_r[31] ? gap_r + i_ring_size : gap_r;
+      gap_r   <= gap;
+      free_r  <= gap_r[31] ? gap_r + i_ring_size : gap_r;
+      rdptr_r <= i_ring_rdptr;
     end
   end
 
