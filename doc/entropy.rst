@@ -345,32 +345,33 @@ Timing
 ``alr_cabac`` was synthesized as a whole with ``make synth SYN_UNIT=cabac`` at the slow corner
 (ASAP7, ``CORNER = WC``) against the 1.876 ns period with 40 ps of clock uncertainty, before
 placement, with the project's ``syn/config.mk`` and ``syn/constraint.sdc``. Ports have 30% of
-the period as input and output delay. The slack of each group of endpoints was read with
-OpenSTA from the same netlist.
+the period as input and output delay. The slack of each block is the one that the target
+prints, from the run made after the macroblock marks were added.
 
-============================================= ===============
-Endpoints                                     Setup slack
-============================================= ===============
-Stage 2 range register and results            +111.8 ps
-Stage 1 window                                +308.8 ps
-Context memory                                +333.0 ps
-Front                                         +995.6 ps
-Bypass merge                                  +301.9 ps
-Low register (low-update loop)                +1,070.5 ps
-Terms, reduction and chunk                    +743.0 ps
-Emit stage                                    +837.3 ps
-Bit packer                                    +512.8 ps
-FIFOs                                         +338.7 ps
-Worst, output ports included                  +111.8 ps
-============================================= ===============
+============================================= =========================== ===============
+Endpoints                                     Block                       Setup slack
+============================================= =========================== ===============
+Stage 2 range register and results            ``u_hpc.u_range``           +111.8 ps
+Stage 1 window                                ``u_hpc.u_window``          +302.9 ps
+Context memory                                ``u_hpc.u_ctx``             +400.8 ps
+Front                                         ``u_front``                 +995.6 ps
+Bypass merge                                  ``u_merge``                 +247.0 ps
+Low update, terms, reduction and chunk        ``u_low``                   +753.5 ps
+Emit stage                                    ``u_emit``                  +693.9 ps
+Bit packer and marks                          ``u_pack``                  +467.0 ps
+Descriptor FIFO                               ``u_desc_fifo``             +526.8 ps
+Regular group FIFO                            ``u_reg_fifo``              +786.6 ps
+Other FIFOs and control                       ``alr_cabac``               +247.8 ps
+Worst, output ports included                                              +111.8 ps
+============================================= =========================== ===============
 
-The netlist has 115,661 cells and 13,866 um2. The first run of this coder missed by 52.5 ps on
-``o_busy``, whose path went through the whole segment choice of the merge, and a second run had
-+3.7 ps on the bypass buffer. The merge now takes its progress flag from registers and joins a
-new bypass group to the buffer before the shift by the bins taken. The slack of the range loop
-moves by about 100 ps from one synthesis to the next. The hold slack before clock tree
-synthesis is -8.8 ps, from input ports with 20 ps of minimum delay. Placement, routing and the
-fast corner have not been run on this unit.
+The netlist has 122,533 cells and 14,825 um2, against 115,661 cells and 13,866 um2 before the
+marks. The first run of this coder missed by 52.5 ps on ``o_busy``, whose path went through the
+whole segment choice of the merge, and a second run had +3.7 ps on the bypass buffer. The merge
+now takes its progress flag from registers and joins a new bypass group to the buffer before the
+shift by the bins taken. The slack of the range loop moves by about 100 ps from one synthesis to
+the next. The hold slack before clock tree synthesis is -8.8 ps, from input ports with 20 ps of
+minimum delay. Placement, routing and the fast corner have not been run on this unit.
 
 Throughput
 ~~~~~~~~~~
@@ -706,6 +707,29 @@ the host may move its read pointer in any cycle. The wake-up compares ``i_ring_r
 ``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
 ``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
 point.
+
+Writer timing
+~~~~~~~~~~~~~
+
+``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same conditions as
+the coder.
+
+============================================= =========================== ===============
+Endpoints                                     Block                       Setup slack
+============================================= =========================== ===============
+Sequencing, count stages and output ports     ``alr_nal``                 +9.1 ps
+Burst issue, responses and reports            ``u_axi``                   +664.5 ps
+Beat assembler                                ``u_beat``                  +558.4 ps
+Beat FIFO                                     ``u_beat_fifo``             +673.6 ps
+Escaper and its byte counts                   ``u_epb``                   +683.1 ps
+Header generator                              ``u_hdr``                   +370.7 ps
+============================================= =========================== ===============
+
+The worst path runs from ``i_flush`` to ``o_busy``, port to port, so it has only 40% of the
+period. The worst path ending in a register has +370.7 ps. The netlist has 31,675 cells and
+4,309 um2. While the wake-up compared the free space with ``gap_r``, the path from
+``i_ring_rdptr`` through the gap adder to ``o_busy`` missed by 128.4 ps on the tree without the
+stream counts and by 109.0 ps with them.
 
 Verification
 ------------
