@@ -502,7 +502,6 @@ module alr_nal
 
   // a slice waiting for coder bytes or for ring space needs no clock
   assign pad_left = $signed(excess_r) > 0;
-  // the wake-up on a moved read pointer in axi_busy is the late term, so it goes last
   assign o_busy = (i_out_valid && o_out_ready) || i_ring_restart || header_busy
       || ((state_r == ST_HEADER) && header_idle) || (state_r == ST_PAD_SUM)
       || (state_r == ST_PAD_EXCESS) || ((state_r == ST_PAD) && (escape_ready || !pad_left))
