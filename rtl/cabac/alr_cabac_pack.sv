@@ -34,7 +34,7 @@ module alr_cabac_pack
   logic      [    MB_ADDR_W-1:0] mb_addr_nxt;
   logic                          end_marked_r;
   logic                          end_marked_nxt;
-  logic      [             28:0] pending_upper_next;
+  logic      [             28:0] pending_upper_incremented;
   logic      [              3:0] pending_lower;
   logic      [             31:0] tail;
   logic                          mark_done;
@@ -99,10 +99,10 @@ module alr_cabac_pack
 
   // The accumulator length arrives late, so only three bits are added to it and the upper
   // part of the tail is selected from an early increment.
-  assign pending_upper_next = i_desc.mark_pending[31:3] + 1'b1;
+  assign pending_upper_incremented = i_desc.mark_pending[31:3] + 1'b1;
   assign pending_lower = {1'b0, i_desc.mark_pending[2:0]} + {1'b0, acc_length_nxt};
   assign tail = {
-    pending_lower[3] ? pending_upper_next : i_desc.mark_pending[31:3], pending_lower[2:0]
+    pending_lower[3] ? pending_upper_incremented : i_desc.mark_pending[31:3], pending_lower[2:0]
   };
 
   // bit accumulator, oldest bit at the top
