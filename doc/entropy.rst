@@ -31,8 +31,9 @@ Module                    Contents
 ``alr_cabac_hpc_range``   Stage 2: group register, the four paths, range register, results
 ``alr_cabac_merge``       Bypass buffer, segments of regular bins with their bypass runs
 ``alr_cabac_low``         Addends, positions, carry-save sum, low register, bits leaving low
-``alr_cabac_emit``        Outstanding bits, descriptors, bits per macroblock, bins per slice
-``alr_cabac_pack``        Bit packer, one or two bytes per cycle
+``alr_cabac_emit``        Outstanding bits, descriptors, bits per macroblock, bins per slice,
+                          pending bits at each macroblock end
+``alr_cabac_pack``        Bit packer, one or two bytes per cycle, macroblock marks
 ``alr_cabac_hpc_pkg``     Types, Tables 9-44 and 9-45 of the standard, pre-normalized tables
 ``alr_cabac_pkg``         Types and sizes of stage 3
 ``alr_cabac_init_rom``    I-slice (m, n) table, generated
@@ -251,6 +252,41 @@ cycle. A long run or a long tail is taken over several cycles. At the slice end 
 bits are padded with zeros to a byte, then ``OUT_SLICE_END`` follows with the slice's bin count.
 ``data[0]`` is the first byte of an item in stream order.
 
+=================== ======================================================================
+Item kind           Fields
+=================== ======================================================================
+``OUT_SLICE_START`` ``slice``
+``OUT_DATA``        ``count`` (1 or 2) and ``data``
+``OUT_MB_MARK``     ``count`` (0 to 2) and ``data`` of the bytes before the end of
+                    macroblock ``mb_addr``, ``tail`` (T(j)) and ``bin_count`` (bins of the
+                    slice through the macroblock)
+``OUT_SLICE_END``   ``bin_count`` (bins of the slice)
+=================== ======================================================================
+
+Macroblock marks
+~~~~~~~~~~~~~~~~
+
+The byte cap needs to know where every macroblock ends in the stream (Encoding rules, Byte
+cap). The segment that closes a macroblock always leaves the emit stage as a descriptor, with
+no bits when none became final, and the descriptor carries a mark with the pending bits and the
+slice's bins through the macroblock. The pending bits are the head and the run of 1s after it.
+The head is not counted when it is the dropped first bit and that bit is already known to be
+put, because ``B`` no longer counts it then. The head is the newest 0 of the stream, so the
+bits in front of it, which have all left the emit stage, are exactly ``P(j)``.
+
+The packer sends the mark as an ``OUT_MB_MARK`` item in the cycle in which it finishes the
+descriptor. The item also carries the bytes completed in that cycle, so a mark takes no cycle
+of its own, and ``K(j)`` bytes of the slice have left before it. Its ``tail`` is the pending
+bits plus the bits left in the packer, which is ``T(j)``. The bit count arrives late in the
+cycle, so only its three bits are added, and the upper part of ``tail`` is chosen between the
+pending bits and an increment formed ahead. For the last macroblock of a slice the slice end
+descriptor carries the mark. It first sends ``OUT_MB_MARK`` with the padded last byte and a
+``tail`` of 0, and then ``OUT_SLICE_END`` in the next cycle. ``mb_addr`` is counted in the
+packer from ``first_mb`` of the slice start.
+
+The pending bits saturate at 2^32 - 8, so that ``tail`` never wraps. A run of outstanding bits
+that long needs more than 2^32 renormalization events in one slice.
+
 FIFOs and counters
 ~~~~~~~~~~~~~~~~~~
 
@@ -264,8 +300,8 @@ Regular group FIFO     8       187          Absorbs bursts of ``alr_se``
 Bypass group FIFO      8       12           Absorbs bursts of ``alr_se``
 Stage 2 result FIFO    2       156          Registered ready towards stage 2
 Bypass buffer          16      1            A group can be added while 8 bins are taken
-Descriptor FIFO        16      106          Seven segments in flight plus room to keep issuing
-Output FIFO            2       79           Registered ready towards ``alr_nal``
+Descriptor FIFO        16      171          Seven segments in flight plus room to keep issuing
+Output FIFO            2       128          Registered ready towards ``alr_nal``
 ====================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
@@ -278,6 +314,7 @@ Run left in the packer      33     Same as the outstanding run
 Bits of a macroblock        17     16-bit result and a saturation bit
 Bins of a slice             32     Saturating, at most about 2.4e9 in an 8K slice
 Macroblock address          17     129,600 macroblocks at 7680 x 4320
+Pending bits of a mark      32     Saturating at 2^32 - 8, see Macroblock marks
 =========================== ====== =========================================================
 
 The outstanding run never exceeds the number of renormalization events since the slice start,
@@ -326,32 +363,33 @@ Timing
 ``alr_cabac`` was synthesized as a whole with ``make synth SYN_UNIT=cabac`` at the slow corner
 (ASAP7, ``CORNER = WC``) against the 1.876 ns period with 40 ps of clock uncertainty, before
 placement, with the project's ``syn/config.mk`` and ``syn/constraint.sdc``. Ports have 30% of
-the period as input and output delay. The slack of each group of endpoints was read with
-OpenSTA from the same netlist.
+the period as input and output delay. The slack of each block is the one that the target
+prints, from the run made after the macroblock marks were added.
 
-============================================= ===============
-Endpoints                                     Setup slack
-============================================= ===============
-Stage 2 range register and results            +111.8 ps
-Stage 1 window                                +308.8 ps
-Context memory                                +333.0 ps
-Front                                         +995.6 ps
-Bypass merge                                  +301.9 ps
-Low register (low-update loop)                +1,070.5 ps
-Terms, reduction and chunk                    +743.0 ps
-Emit stage                                    +837.3 ps
-Bit packer                                    +512.8 ps
-FIFOs                                         +338.7 ps
-Worst, output ports included                  +111.8 ps
-============================================= ===============
+============================================= =========================== ===============
+Endpoints                                     Block                       Setup slack
+============================================= =========================== ===============
+Stage 2 range register and results            ``u_hpc.u_range``           +111.8 ps
+Stage 1 window                                ``u_hpc.u_window``          +302.9 ps
+Context memory                                ``u_hpc.u_ctx``             +400.8 ps
+Front                                         ``u_front``                 +995.6 ps
+Bypass merge                                  ``u_merge``                 +247.0 ps
+Low update, terms, reduction and chunk        ``u_low``                   +753.5 ps
+Emit stage                                    ``u_emit``                  +693.9 ps
+Bit packer and marks                          ``u_pack``                  +467.0 ps
+Descriptor FIFO                               ``u_desc_fifo``             +526.8 ps
+Regular group FIFO                            ``u_reg_fifo``              +786.6 ps
+Other FIFOs and control                       ``alr_cabac``               +247.8 ps
+Worst, output ports included                                              +111.8 ps
+============================================= =========================== ===============
 
-The netlist has 115,661 cells and 13,866 um2. The first run of this coder missed by 52.5 ps on
-``o_busy``, whose path went through the whole segment choice of the merge, and a second run had
-+3.7 ps on the bypass buffer. The merge now takes its progress flag from registers and joins a
-new bypass group to the buffer before the shift by the bins taken. The slack of the range loop
-moves by about 100 ps from one synthesis to the next. The hold slack before clock tree
-synthesis is -8.8 ps, from input ports with 20 ps of minimum delay. Placement, routing and the
-fast corner have not been run on this unit.
+The netlist has 122,533 cells and 14,825 um2, against 115,661 cells and 13,866 um2 before the
+marks. The first run of this coder missed by 52.5 ps on ``o_busy``, whose path went through the
+whole segment choice of the merge, and a second run had +3.7 ps on the bypass buffer. The merge
+now takes its progress flag from registers and joins a new bypass group to the buffer before the
+shift by the bins taken. The slack of the range loop moves by about 100 ps from one synthesis to
+the next. The hold slack before clock tree synthesis is -8.8 ps, from input ports with 20 ps of
+minimum delay. Placement, routing and the fast corner have not been run on this unit.
 
 The table comes from the run before the stage 3 hold was added to ``o_busy``. A run with the hold
 gave 115,971 cells, 13,900 um2 and the same worst slack of +111.8 ps in stage 2. The path into
@@ -413,7 +451,10 @@ Verification
 The testbench ``dv/unit/cabac/tb_cabac.sv`` drives random regular, bypass and terminate bins
 from ``cabac_ref``, a C coder written from clause 9.3.4 of the standard, with random gaps on
 both input channels and random and long stalls on the output, and compares every byte, every
-slice end and every bit count with it. The coder runs on a clock gated by its own ``o_busy``,
+slice end and every bit count with it. Every mark is compared too: the macroblock address, its
+place after exactly ``K(j)`` data bytes, ``T(j)`` and the slice's bins through the macroblock.
+``cabac_ref`` finds ``P(j)`` from the bits it has written and its outstanding count, without
+the emit stage's notion of a head. The coder runs on a clock gated by its own ``o_busy``,
 so a busy flag that drops while work is pending fails the comparison. Aborts alternate between
 a flush and a reset. The testbench also checks the bypass order at the merge: every run must
 continue the bypass stream, a regular bin may leave only once the bypass bins of the bin before
@@ -430,6 +471,9 @@ Variant      Stimulus
 ``slow``     10 slices, 75% stalls
 ``nobypass`` 10 slices, regular and terminate bins only
 ============ ===================================================================
+
+The variants check 37, 43, 29 and 27 marks. In the first three, two slices each hold a directed
+run of 90 or 150 outstanding bits.
 
 The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
 result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and
@@ -501,9 +545,11 @@ into a beat assembler and the AXI write manager.
 ===================== ========================================================================
 Module                Contents
 ===================== ========================================================================
-``alr_nal``           Slice sequencing, ``cabac_zero_word`` padding, FIFOs, idle and busy
+``alr_nal``           Slice sequencing, ``cabac_zero_word`` padding, stream counts, FIFOs, idle
+                      and busy
 ``alr_nal_hdr``       Start codes, NAL headers, SPS, PPS and slice header, bit writer
-``alr_nal_epb``       Emulation prevention, two bytes in and up to three out per cycle
+``alr_nal_epb``       Emulation prevention, two bytes in and up to three out per cycle, frame
+                      and slice NAL byte counts
 ``alr_nal_beat``      Assembles 8-byte beats and closes chunks of at most one burst
 ``alr_nal_axi``       Burst issue, write data, responses, ring pointer and frame reports
 ===================== ========================================================================
@@ -539,6 +585,34 @@ writer forms ``3 * bins - 32 * bytes - 288 * macroblocks`` over two cycles, with
 frame's macroblocks prepared at the slice start, and then sends one ``cabac_zero_word`` as
 ``00 00 03`` for each 96 of the excess, subtracting 96 per word. The sum of bins has 34 bits and
 the excess 40 bits, signed.
+
+Stream count
+~~~~~~~~~~~~
+
+``alr_nal`` turns every ``OUT_MB_MARK`` into a ``cap_count_t`` on ``o_cap`` for the byte cap in
+``alr_rc`` (Encoding rules, Byte cap). A mark passes the escaper with its bytes like a data
+item. The escaper counts every byte of the frame after escaping, from the first start code on,
+and the bytes of the frame's slice NAL units. While the mark is in the escaper's output register
+these two counts are ``A(j)`` and ``X(j)``. A ``03`` owed in front of data byte ``K(j)`` is
+inserted only when that byte arrives, so it is not counted. ``G(j)`` is the sum of the bins of
+the earlier slices of the frame and the bins that the mark carries, formed when the mark is
+taken from the coder.
+
+================ ====================================================================
+Field            Value
+================ ====================================================================
+``job``          Job slot of the frame
+``mb_addr``      Macroblock ``j``
+``bytes``        ``A(j)``
+``tail``         ``T(j)``, as the coder gave it
+``excess``       ``E(j) = 3 * G(j) - 32 * X(j)``, 40 bits, signed
+================ ====================================================================
+
+The count goes through two register stages, the first of which forms ``3 * G(j)`` and the
+second the difference. The first stage takes a mark when it is empty or the second stage is
+empty, so when ``alr_rc`` holds ``i_cap_ready`` low the mark stays in the escaper and the writer
+stalls, and no count is lost. Counts are sent for every macroblock of every frame, capped or
+not, in stream order. A flush drops the counts that have not been taken.
 
 Beats and chunks
 ~~~~~~~~~~~~~~~~
@@ -589,8 +663,14 @@ Report field        Value
 ``job``             Job slot of the frame
 ``start_offset``    Ring offset of the first start code byte of the frame
 ``bytes``           Bytes of the frame, from the SPS start code to the last byte
-``status``          ``FRAME_COMPLETE``
+``status``          ``FRAME_CAP_REACHED`` when ``i_cap_reached`` of the job slot is
+                    set as the report leaves, otherwise ``FRAME_COMPLETE``
 =================== ============================================================
+
+``alr_rc`` sets ``i_cap_reached`` of a slot when it reduces a macroblock of the slot's frame, long
+before the frame's last byte reaches the writer, and clears it when the next frame of that slot
+starts in ``alr_rc``. A slot is not used again before the report of its frame is acknowledged,
+so the flag always belongs to the frame being reported.
 
 A response of SLVERR or DECERR pulses ``o_write_error`` once, and no report follows it until
 the abort that ``alr_regs`` starts. The pointer still moves over the failed burst.
@@ -604,6 +684,8 @@ Chunk FIFO           8       77           Chunks waiting for ring space
 Frame FIFO           4       98           One frame per job slot
 Burst length queue   4       5            One per burst waiting for data
 Response queue       4       40           One per burst waiting for its response
+Count stages         2       151, 123     A count waits on ``i_cap_ready`` while the next one
+                                          is formed
 ==================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
@@ -635,8 +717,10 @@ Clock gating
 
 ``alr_nal``'s ``o_busy`` is high only in cycles in which a register of the writer changes: an
 item taken from the coder, a header step, a byte group passed through the escaper or into a
-beat, a padding step, a burst issued, an address, data beat or response handshake, a frame
-report, an error pulse, ``i_ring_restart`` and the resynchronisation after an abort. The clock
+beat, a padding step, a count moving between its stages, a count taken by ``alr_rc``, a burst
+issued, an address, data beat or response handshake, a frame report, an error pulse,
+``i_ring_restart`` and the resynchronisation after an abort. A count waiting on ``i_cap_ready``
+needs no clock. The clock
 stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
 stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
 ``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
@@ -656,8 +740,34 @@ Register                                          Module            Reason
 ``write_error_r``                                                   and error pulses
 ================================================= ================= ==========================
 
-``gap_r`` and ``free_r`` load in every cycle in which a chunk is offered, because the host may
-move its read pointer in any cycle.
+``gap_r``, ``free_r`` and ``rdptr_r`` load in every cycle in which a chunk is offered, because
+the host may move its read pointer in any cycle. The wake-up compares ``i_ring_rdptr`` with
+``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
+``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
+point.
+
+Writer timing
+~~~~~~~~~~~~~
+
+``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same conditions as
+the coder.
+
+============================================= =========================== ===============
+Endpoints                                     Block                       Setup slack
+============================================= =========================== ===============
+Sequencing, count stages and output ports     ``alr_nal``                 +9.1 ps
+Burst issue, responses and reports            ``u_axi``                   +664.5 ps
+Beat assembler                                ``u_beat``                  +558.4 ps
+Beat FIFO                                     ``u_beat_fifo``             +673.6 ps
+Escaper and its byte counts                   ``u_epb``                   +683.1 ps
+Header generator                              ``u_hdr``                   +370.7 ps
+============================================= =========================== ===============
+
+The worst path runs from ``i_flush`` to ``o_busy``, port to port, so it has only 40% of the
+period. The worst path ending in a register has +370.7 ps. The netlist has 31,675 cells and
+4,309 um2. While the wake-up compared the free space with ``gap_r``, the path from
+``i_ring_rdptr`` through the gap adder to ``o_busy`` missed by 128.4 ps on the tree without the
+stream counts and by 109.0 ps with them.
 
 Verification
 ------------
@@ -678,6 +788,19 @@ busy flags, write pointer, reports and error pulses, and the same address or wri
 it is valid. The host's read pointer reaches both writers after random holds of up to 40
 cycles, so a chunk that waits for ring space often sees a single move of it.
 
+Every slice carries one mark per macroblock, at random byte positions and with random tails and
+bin counts, some carrying bytes and some not, and the last one after the last byte. The
+testbench finds ``A(j)`` in the bytes the host reads back from the ring: it locates the slice's
+NAL unit by its start code, removes the emulation prevention bytes while it walks the payload,
+and stops at raw payload byte ``H + K(j)`` (``H`` the slice header bytes it wrote), or at the
+``03`` in front of it. ``X(j)`` is the same position less the bytes in front of the first slice
+start code and four bytes per slice start code, and ``E(j)`` follows from the bins it sent.
+Every count on ``o_cap`` is compared, in order, with these values. ``i_cap_ready`` is low in a
+share of cycles equal to the stall setting and sometimes for 400 cycles at a time. About a third
+of the frames get ``i_cap_reached`` set for their slot after their first slice starts, and their
+report must have ``FRAME_CAP_REACHED``. A slot is used again only after the report of its
+previous frame, as ``alr_regs`` does.
+
 ==================== ===========================================================================
 Case                 Covered by
 ==================== ===========================================================================
@@ -694,13 +817,18 @@ Partial beats        Every frame end, and the next frame's burst starting inside
 Abort                Flush with bursts in flight, the next frame continues at the pointer
 Write error          SLVERR on two bursts, one error pulse, no report, abort
 Reset                Reset with bursts in flight, an item in the first cycle after it
+Stream counts        Every macroblock of every frame, 139,000 counts including the
+                     7680x4320 frame, ``i_cap_ready`` stalls, counts of cut frames dropped
+Report status        ``FRAME_CAP_REACHED`` and ``FRAME_COMPLETE`` by ``i_cap_reached``
 ==================== ===========================================================================
 
 ================================= ========= ===================================================
 Run                               Result    Notes
 ================================= ========= ===================================================
-``nal.stall`` (20% stalls)        pass      ffmpeg header check passes
-``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes
+``nal.stall`` (20% stalls)        pass      ffmpeg header check passes, 139,153 counts
+                                            checked
+``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes, 139,115 counts
+                                            checked
 ================================= ========= ===================================================
 
 Lint (Verilator ``-Wall`` and slang) and the elaboration checks are clean for the writer.

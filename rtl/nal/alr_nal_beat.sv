@@ -196,6 +196,10 @@ module alr_nal_beat
     end
   end
 
+  // macroblock marks are counted before the beats
+  logic unused_mark;
+  assign unused_mark = i_bytes.mark;
+
 `ifndef SYNTHESIS
   a_end_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
