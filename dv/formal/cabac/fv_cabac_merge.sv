@@ -46,6 +46,17 @@ module fv_cabac_merge
   logic     [REG_LANE_CNT_W-1:0] next_lane_nxt;
   logic                          order_ok;
   logic                          values_ok;
+  logic                          fields_ok;
+  logic     [      IRANGE_W-1:0] range_seen_r;
+  logic     [      IRANGE_W-1:0] range_seen_nxt;
+
+  // the tracking state once the segment in flight is counted
+  logic     [       INDEX_W-1:0] issued_index;
+  logic     [   BYP_COUNT_W-1:0] issued_owed;
+  logic     [REG_LANE_CNT_W-1:0] issued_lane;
+  logic     [      IRANGE_W-1:0] issued_range;
+  logic                          buffer_ok;
+  logic                          state_ok;
 
   alr_cabac_merge u_merge (
       .i_clk        (i_clk),
@@ -105,16 +116,19 @@ module fv_cabac_merge
   // The segment leaves one cycle after its issue, so it is checked against the group held
   // then. Every bypass run must continue the bypass stream, a regular bin may follow only
   // once the bypass bins of the bin before it are all out, and the regular bins of a group
-  // leave once each, in lane order.
+  // leave once each, in lane order. Each regular bin keeps the range, shift and LPS flag of its
+  // result, and a bypass run takes the range left by the regular bin before it.
   always_comb begin
     logic [BYP_COUNT_W-1:0] owed;
     logic [    INDEX_W-1:0] position;
-    order_ok      = 1'b1;
-    values_ok     = 1'b1;
-    owed          = owed_r;
-    position      = out_index_r;
-    next_lane_nxt = next_lane_r;
+    order_ok       = 1'b1;
+    values_ok      = 1'b1;
+    owed           = owed_r;
+    position       = out_index_r;
+    next_lane_nxt  = next_lane_r;
 
+    fields_ok      = seg.lead_range == range_seen_r;
+    range_seen_nxt = range_seen_r;
     order_ok &= BYP_COUNT_W'(seg.run_length[0]) <= owed;
     owed = owed - BYP_COUNT_W'(seg.run_length[0]);
     for (int bin = 0; bin < SEG_BYPASS; bin++) begin
@@ -129,6 +143,13 @@ module fv_cabac_merge
         order_ok &= BYP_COUNT_W'(seg.run_length[lane+1]) <= coded_r.results[lane].tag.bypass_count;
         owed = coded_r.results[lane].tag.bypass_count - BYP_COUNT_W'(seg.run_length[lane+1]);
         next_lane_nxt = next_lane_nxt + 1'b1;
+        fields_ok &= seg.lps[lane] == coded_r.results[lane].lps;
+        fields_ok &= seg.range[lane] == coded_r.results[lane].range;
+        fields_ok &= seg.range_next[lane] == coded_r.results[lane].range_next;
+        fields_ok &= seg.shift[lane] == coded_r.results[lane].shift;
+        fields_ok &= seg.flush[lane] == ((coded_r.results[lane].kind == KIND_TERMINATE)
+                                         && coded_r.results[lane].bin);
+        range_seen_nxt = coded_r.results[lane].range_next;
         for (int bin = 0; bin < SEG_BYPASS; bin++) begin
           if (bin < 32'(seg.run_length[lane+1])) begin
             values_ok &= seg.run_bins[lane+1][32'(seg.run_length[lane+1])-1-bin] == (position == marked);
@@ -137,6 +158,7 @@ module fv_cabac_merge
         end
       end else begin
         order_ok &= seg.run_length[lane+1] == '0;
+        fields_ok &= !seg.flush[lane];
       end
     end
     if ((owed == '0) && (next_lane_nxt == coded_r.count)) begin
@@ -146,28 +168,69 @@ module fv_cabac_merge
     out_index_nxt = position;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_index_r  <= '0;
-      out_index_r <= '0;
-      owed_r      <= '0;
-      next_lane_r <= '0;
+  // The merge moves its own state when it issues, a cycle before the segment is checked, so
+  // it is compared with the tracking state advanced over the segment in flight.
+  always_comb begin
+    issued_index = seg_valid ? out_index_nxt : out_index_r;
+    issued_owed  = seg_valid ? owed_nxt : owed_r;
+    issued_lane  = seg_valid ? next_lane_nxt : next_lane_r;
+    issued_range = seg_valid ? range_seen_nxt : range_seen_r;
+    state_ok     = 32'(u_merge.buffer_count_r) <= BYP_BUFFER;
+    state_ok &= 32'(u_merge.lane_r) <= SEG_SLOTS;
+    state_ok &= INDEX_W'(in_index_r - issued_index) == INDEX_W'(u_merge.buffer_count_r);
+    state_ok &= issued_owed == u_merge.pend_r;
+    state_ok &= 32'(issued_lane) == 32'(u_merge.lane_r);
+    state_ok &= issued_range == u_merge.range_r;
+    state_ok &= !coded_valid_r || ((coded_r.kind == SEG_BINS) && (coded_r.count != '0)
+                                   && (32'(coded_r.count) <= SEG_SLOTS));
+    // a group partly taken is still at the head, held since the cycle before
+    if (u_merge.lane_r != '0) begin
+      state_ok &= coded_valid_r && !coded_pop_r;
+      state_ok &= (32'(u_merge.lane_r) < 32'(coded_r.count))
+               || ((32'(u_merge.lane_r) == 32'(coded_r.count)) && (u_merge.pend_r != '0));
     end else begin
-      if (byp_pop) begin
-        in_index_r <= in_index_r + INDEX_W'(i_byp_count);
-      end
-      if (seg_valid) begin
-        out_index_r <= out_index_nxt;
-        owed_r      <= owed_nxt;
-        next_lane_r <= next_lane_nxt;
+      state_ok &= u_merge.pend_r == '0;
+    end
+    buffer_ok = 1'b1;
+    for (int index = 0; index < BYP_BUFFER; index++) begin
+      if (index < 32'(u_merge.buffer_count_r)) begin
+        buffer_ok &= u_merge.buffer_r[BYP_BUFFER-1-index]
+                  == (INDEX_W'(32'(issued_index) + index) == marked);
+      end else begin
+        buffer_ok &= !u_merge.buffer_r[BYP_BUFFER-1-index];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (past_r && i_rst_n && seg_valid) begin
-      assert (order_ok);
-      assert (values_ok);
+    if (!i_rst_n) begin
+      in_index_r   <= '0;
+      out_index_r  <= '0;
+      owed_r       <= '0;
+      next_lane_r  <= '0;
+      range_seen_r <= IRANGE_INIT;
+    end else begin
+      if (byp_pop) begin
+        in_index_r <= in_index_r + INDEX_W'(i_byp_count);
+      end
+      if (seg_valid) begin
+        out_index_r  <= out_index_nxt;
+        owed_r       <= owed_nxt;
+        next_lane_r  <= next_lane_nxt;
+        range_seen_r <= range_seen_nxt;
+      end
+    end
+  end
+
+  always_comb begin
+    if (past_r && i_rst_n) begin
+      assert (state_ok);
+      assert (buffer_ok);
+      if (seg_valid) begin
+        assert (order_ok);
+        assert (values_ok);
+        assert (fields_ok);
+      end
     end
   end
 
