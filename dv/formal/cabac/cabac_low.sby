@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_cabac_low.sv fv_cabac_low_pkg.sv fv_cabac_low.sv --top fv_cabac_low
+prep -top fv_cabac_low
+
+[files]
+../../../rtl/pkg/alr_pkg.sv
+../../../rtl/cabac/alr_cabac_hpc_pkg.sv
+../../../rtl/cabac/alr_cabac_pkg.sv
+../../../rtl/cabac/alr_cabac_low.sv
+fv_cabac_low_pkg.sv
+fv_cabac_low.sv

@@ -1,0 +1,174 @@
+// The low update against its addends, stage by stage. The terms stage must hold the addends,
+// run values and positions of the segment, and every later stage must hold low shifted by the
+// segment plus the carry-save pair. The reduction of the terms to that pair is not proved here.
+module fv_cabac_low
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+  import fv_cabac_low_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_flush,
+    input logic     i_seg_valid,
+    input segment_t i_seg
+);
+
+  logic                    chunk_valid;
+  logic      [CHUNK_W-1:0] chunk;
+  logic                    low_top;
+  seg_info_t               info;
+  logic      [        2:0] in_flight;
+
+  // the segment beside each stage
+  segment_t                terms_seg_r;
+  segment_t                reduce_seg_r;
+  segment_t                half_seg_r;
+  segment_t                update_seg_r;
+  segment_t                chunk_seg_r;
+
+  // The expected terms are formed from the same input as the design's, so that equal logic is
+  // merged before the solver runs. A copy formed from a register of the segment leaves two
+  // multipliers that the solver cannot match in minutes.
+  terms_t                  spec_terms_r;
+  wide_t                   half_sum_r;
+
+  // low, stepped when the segment updates low
+  logic      [  LOW_W-1:0] ref_low_r;
+  wide_t                   ref_wide;
+  logic      [  LOW_W-1:0] ref_low_old_r;
+  wide_t                   ref_update_r;
+  wide_t                   ref_chunk_r;
+
+  logic                    terms_match;
+  logic                    reduce_match;
+  logic                    half_match;
+  logic                    update_match;
+  logic                    chunk_match;
+
+  alr_cabac_low u_low (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_seg_valid  (i_seg_valid),
+      .i_seg        (i_seg),
+      .o_chunk_valid(chunk_valid),
+      .o_chunk      (chunk),
+      .o_low_top    (low_top),
+      .o_info       (info),
+      .o_in_flight  (in_flight)
+  );
+
+  function automatic logic info_match(seg_info_t seg_info, segment_t seg);
+    return legal(seg) && (seg_info.kind == seg.kind) && (seg_info.shift == total_shift(seg)) &&
+        (seg_info.stop == seg.stop) && (seg_info.mb_end == seg.mb_end);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_valid) begin
+      terms_seg_r  <= i_seg;
+      spec_terms_r <= spec_terms(i_seg);
+    end
+    if (u_low.terms_valid_r) begin
+      reduce_seg_r <= terms_seg_r;
+    end
+    if (u_low.reduce_valid_r) begin
+      half_seg_r <= reduce_seg_r;
+      half_sum_r <= u_low.sum_r + u_low.carry_r;
+    end
+    if (u_low.half_valid_r) begin
+      update_seg_r <= half_seg_r;
+    end
+    if (u_low.update_valid_r) begin
+      chunk_seg_r <= update_seg_r;
+    end
+  end
+
+  assign ref_wide = (wide_t'(ref_low_r) << total_shift(half_seg_r)) + half_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ref_low_r <= '0;
+    end else if (u_low.half_valid_r) begin
+      ref_low_r <= (half_seg_r.kind == SEG_START) ? '0 : ref_wide[LOW_W-1:0];
+    end
+    if (u_low.half_valid_r) begin
+      ref_low_old_r <= ref_low_r;
+      ref_update_r  <= ref_wide;
+    end
+    if (u_low.update_valid_r) begin
+      ref_chunk_r <= ref_update_r;
+    end
+  end
+
+  // every stage register against the model of its own segment
+  always_comb begin
+    terms_match = 1'b1;
+    if (u_low.terms_valid_r) begin
+      terms_match &= u_low.terms_r == spec_terms_r;
+      terms_match &= 32'(u_low.terms_r.shift) <= SHIFT_MAX;
+      terms_match &= info_match(
+          '{
+              kind: u_low.terms_r.kind,
+              shift: u_low.terms_r.shift,
+              mb_end: u_low.terms_r.mb_end,
+              stop: u_low.terms_r.stop,
+              bin_total: u_low.terms_r.bin_total,
+              slice: u_low.terms_r.slice
+          },
+          terms_seg_r
+      );
+    end
+
+    reduce_match = !u_low.reduce_valid_r || info_match(u_low.reduce_info_r, reduce_seg_r);
+
+    half_match   = 1'b1;
+    if (u_low.half_valid_r) begin
+      half_match &= info_match(u_low.half_info_r, half_seg_r);
+      half_match &= {u_low.total_high, u_low.total_low_r[SPLIT-1:0]} == half_sum_r;
+    end
+
+    update_match = 1'b1;
+    if (u_low.update_valid_r) begin
+      update_match &= info_match(u_low.update_info_r, update_seg_r);
+      update_match &= u_low.low_old_r == ref_low_old_r;
+      update_match &= (u_low.low_upper + u_low.total_upper_r + CHUNK_W'(u_low.carry_low_r))
+                   == ref_update_r[WIDE_W-1:LOW_W];
+      update_match &= u_low.low_top_r == ref_update_r[LOW_W-1];
+    end
+
+    chunk_match = 1'b1;
+    if (chunk_valid) begin
+      chunk_match &= info_match(info, chunk_seg_r);
+      chunk_match &= chunk == ref_chunk_r[WIDE_W-1:LOW_W];
+      chunk_match &= low_top == ref_chunk_r[LOW_W-1];
+    end
+  end
+
+`ifdef FORMAL
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  always_comb begin
+    assume (i_rst_n == !first_r);
+    if (i_seg_valid) begin
+      assume (legal(i_seg));
+    end
+  end
+
+  always_comb begin
+    if (!first_r) begin
+      assert (terms_match);
+      assert (reduce_match);
+      assert (half_match);
+      assert (u_low.low_r == ref_low_r);
+      assert (update_match);
+      assert (chunk_match);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,168 @@
+// the low update of one segment, bin by bin after clause 9.3.4.2 of the standard, and the
+// same update as a sum of addends at their final positions
+package fv_cabac_low_pkg;
+
+  import alr_pkg::*;
+  import alr_cabac_hpc_pkg::*;
+  import alr_cabac_pkg::*;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [SEG_RUNS-1:0][SHIFT_W-1:0] positions_t;
+
+  // segments as the merge issues them
+  function automatic logic legal(segment_t seg);
+    logic        result;
+    int unsigned bypass_total;
+    int unsigned flushes;
+    result       = seg.kind inside {SEG_BINS, SEG_START, SEG_END};
+    bypass_total = 0;
+    flushes      = 0;
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      bypass_total = bypass_total + 32'(seg.run_length[run]);
+      result &= 32'(seg.run_length[run]) <= SEG_BYPASS;
+      result &= (seg.run_bins[run] >> seg.run_length[run]) == '0;
+    end
+    result &= bypass_total <= SEG_BYPASS;
+    result &= (seg.lead_range >= IRANGE_W'(256)) && (seg.lead_range <= IRANGE_W'(510));
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      flushes = flushes + 32'(seg.flush[lane]);
+      if (seg.slot_valid[lane]) begin
+        result &= (seg.range[lane] >= IRANGE_W'(256)) && (seg.range[lane] <= IRANGE_W'(510));
+        result &= (seg.range_next[lane] >= IRANGE_W'(256))
+               && (seg.range_next[lane] <= IRANGE_W'(510));
+        result &= (seg.range_next[lane] >> seg.shift[lane]) < seg.range[lane];
+      end
+      if (!seg.slot_valid[lane]) begin
+        result &= (seg.run_length[lane+1] == '0) && !seg.flush[lane];
+      end else if (seg.flush[lane]) begin
+        result &= seg.lps[lane] && (seg.shift[lane] == RENORM_W'(7));
+      end else begin
+        result &= 32'(seg.shift[lane]) <= 6;
+      end
+    end
+    result &= flushes <= 1;
+    if (seg.kind != SEG_BINS) begin
+      result &= (seg.slot_valid == '0) && (bypass_total == 0);
+    end
+    return result;
+  endfunction
+
+  // one bypass bin: low doubles, then takes the range when the bin is 1
+  function automatic wide_t bypass_bin(wide_t low, logic value, logic [IRANGE_W-1:0] range);
+    return (low << 1) + (value ? wide_t'(range) : '0);
+  endfunction
+
+  // one regular bin: an LPS adds range - rLPS, then low is renormalized
+  function automatic wide_t regular_bin(wide_t low, segment_t seg, int lane);
+    wide_t                result;
+    logic  [IRANGE_W-1:0] range_lps;
+    result    = low;
+    range_lps = seg.range_next[lane] >> seg.shift[lane];
+    if (seg.lps[lane]) begin
+      result = result + wide_t'(IRANGE_W'(seg.range[lane] - range_lps));
+    end
+    result = result << seg.shift[lane];
+    if (seg.flush[lane]) begin
+      result = result << FLUSH_SHIFT;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [IRANGE_W-1:0] run_range(segment_t seg, int run);
+    return (run == 0) ? seg.lead_range : seg.range_next[run-1];
+  endfunction
+
+  // bin-serial model of the segment
+  function automatic wide_t serial(logic [LOW_W-1:0] low, segment_t seg);
+    wide_t result;
+    result = wide_t'(low);
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      if (run > 0 && seg.slot_valid[run-1]) begin
+        result = regular_bin(result, seg, run - 1);
+      end
+      for (int index = SEG_BYPASS - 1; index >= 0; index--) begin
+        if (index < 32'(seg.run_length[run])) begin
+          result = bypass_bin(result, seg.run_bins[run][index], run_range(seg, run));
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // A run of bypass bins coded from a low of zero leaves the range times its bins, read as a
+  // binary number with the oldest bin on top.
+  function automatic logic [PRODUCT_W-1:0] run_value(segment_t seg, int run);
+    return PRODUCT_W'(run_range(seg, run)) * PRODUCT_W'(seg.run_bins[run]);
+  endfunction
+
+  // the first bins of a run coded one at a time from a low of zero
+  function automatic logic [PRODUCT_W-1:0] run_serial(segment_t seg, int run,
+                                                      logic [SEG_BYPASS_W-1:0] count);
+    logic [PRODUCT_W-1:0] result;
+    result = '0;
+    for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+      if ((bin < 32'(seg.run_length[run])) && (bin + 32'(count) >= 32'(seg.run_length[run]))) begin
+        result = (result << 1) + (seg.run_bins[run][bin] ? PRODUCT_W'(run_range(seg, run)) : '0);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [IRANGE_W-1:0] addend(segment_t seg, int lane);
+    return (seg.slot_valid[lane] && seg.lps[lane])
+        ? IRANGE_W'(seg.range[lane] - (seg.range_next[lane] >> seg.shift[lane])) : '0;
+  endfunction
+
+  // shifts that follow each addend: a slot's own shift and everything after it, or for a run
+  // everything after it
+  function automatic positions_t positions(segment_t seg);
+    positions_t result;
+    result[SEG_RUNS-1] = '0;
+    for (int lane = SEG_SLOTS - 1; lane >= 0; lane--) begin
+      result[lane] = result[lane+1] + SHIFT_W'(seg.run_length[lane+1]);
+      if (seg.slot_valid[lane]) begin
+        result[lane] = result[lane] + SHIFT_W'(seg.shift[lane])
+            + (seg.flush[lane] ? SHIFT_W'(FLUSH_SHIFT) : '0);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] total_shift(segment_t seg);
+    positions_t position;
+    position = positions(seg);
+    return position[0] + SHIFT_W'(seg.run_length[0]);
+  endfunction
+
+  // addends, run values and positions of a segment
+  function automatic terms_t spec_terms(segment_t seg);
+    terms_t result;
+    result           = '0;
+    result.kind      = seg.kind;
+    result.shift     = total_shift(seg);
+    result.mb_end    = seg.mb_end;
+    result.stop      = seg.stop;
+    result.bin_total = seg.bin_total;
+    result.slice     = seg.slice;
+    result.position  = positions(seg);
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      result.addend[lane] = addend(seg, lane);
+    end
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      result.run_value[run] = run_value(seg, run);
+    end
+    return result;
+  endfunction
+
+  // every addend moved to its position, added in stream order
+  function automatic wide_t placed_sum(terms_t terms);
+    wide_t result;
+    result = wide_t'(terms.run_value[0]) << terms.position[0];
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      result = result + (wide_t'(terms.addend[lane]) << terms.position[lane]);
+      result = result + (wide_t'(terms.run_value[lane+1]) << terms.position[lane+1]);
+    end
+    return result;
+  endfunction
+
+endpackage
