@@ -117,17 +117,25 @@ module fv_cabac_merge
   // then. Every bypass run must continue the bypass stream, a regular bin may follow only
   // once the bypass bins of the bin before it are all out, and the regular bins of a group
   // leave once each, in lane order. Each regular bin keeps the range, shift and LPS flag of its
-  // result, and a bypass run takes the range left by the regular bin before it.
+  // result, a bypass run takes the range left by the regular bin before it, and a segment holds
+  // at most eight bypass bins.
   always_comb begin
-    logic [BYP_COUNT_W-1:0] owed;
-    logic [    INDEX_W-1:0] position;
-    order_ok       = 1'b1;
-    values_ok      = 1'b1;
-    owed           = owed_r;
-    position       = out_index_r;
-    next_lane_nxt  = next_lane_r;
+    logic        [BYP_COUNT_W-1:0] owed;
+    logic        [    INDEX_W-1:0] position;
+    int unsigned                   bypass_total;
+    order_ok      = 1'b1;
+    values_ok     = 1'b1;
+    owed          = owed_r;
+    position      = out_index_r;
+    next_lane_nxt = next_lane_r;
 
-    fields_ok      = seg.lead_range == range_seen_r;
+    fields_ok     = seg.lead_range == range_seen_r;
+    bypass_total  = 0;
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      bypass_total = bypass_total + 32'(seg.run_length[run]);
+      fields_ok &= (seg.run_bins[run] >> seg.run_length[run]) == '0;
+    end
+    fields_ok &= bypass_total <= SEG_BYPASS;
     range_seen_nxt = range_seen_r;
     order_ok &= BYP_COUNT_W'(seg.run_length[0]) <= owed;
     owed = owed - BYP_COUNT_W'(seg.run_length[0]);
