@@ -403,9 +403,10 @@ Formal proofs
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
 ``SYNTHESIS`` defined. The properties of the stage 3 jobs also run as concurrent assertions in
 simulation, the outstanding bound inside ``alr_cabac_emit`` in every test and the bypass order
-in the ``cabac`` testbench.
-The times are wall clock, from one run of each job on this tree with sby in the job's own
-folder.
+in the ``cabac`` testbench. The times are wall clock, from one run of each job on this tree
+with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``, ``cabac_low_tree`` and
+``cabac_low_run`` were timed while other work kept the machine's load average between 9 and 20
+on its 8 cores.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -414,13 +415,39 @@ Job                                     Property, engine and depth              
                                         outstanding run is at most the events of the    4 s
                                         slice and below 2^33 - 8. Induction of depth 2
                                         and a bounded check of depth 20, smtbmc yices
-``cabac/cabac_merge``                   ``alr_cabac_merge`` from reset with any groups  no failure,
-                                        of results, any bypass groups and any credit.   35 s
-                                        Every bypass bin leaves in stream order, a
-                                        regular bin leaves only after the bypass bins
-                                        of the bin before it, and the bins of a group
-                                        leave once each, in lane order. Bounded, depth
-                                        6, smtbmc bitwuzla
+``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results, proved,
+                                        any bypass groups and any credit. Every bypass  88 s
+                                        bin leaves in stream order, a regular bin
+                                        leaves only after the bypass bins of the bin
+                                        before it, the bins of a group leave once each,
+                                        in lane order, each regular bin keeps the
+                                        range, shift and LPS flag of its result, a
+                                        bypass run takes the range left by the regular
+                                        bin before it, and a segment holds at most 8
+                                        bypass bins. Induction of depth 1, smtbmc
+                                        bitwuzla
+``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
+                                        the rules below. The terms stage holds the      14 s
+                                        addends, run products and positions of its
+                                        segment and a total shift of at most 35, the
+                                        reduce stage is the tree of
+                                        ``cabac_low_tree``, and low, the bit above it
+                                        and the chunk equal low shifted by the segment
+                                        plus the carry-save pair. Induction of depth
+                                        1, smtbmc bitwuzla
+``cabac/cabac_low_tree``                The carry-save tree of seven three-to-two       proved,
+                                        levels, with any nine 46-bit terms, adds up to  11 s
+                                        the sum of the terms formed column by column
+                                        with a carry. The columns are stepped one a
+                                        cycle and the induction relates the carry of
+                                        the sum to the tree's carries into the column.
+                                        Induction of depth 1, smtbmc bitwuzla
+``cabac/cabac_low_run``                 A run of up to 8 bypass bins coded one bin at a proved,
+                                        time from a low of zero equals its range times  13 s
+                                        its bins, the product that the terms stage
+                                        forms. The check has no state, so its one step
+                                        covers every range, length and value. smtbmc
+                                        bitwuzla
 ``cabac_hpc/cabac_hpc_contexts``        Stage 1 and the context memory against the      proved,
                                         one-bin procedure. Induction of depth 1, smtbmc 87 s
                                         bitwuzla
@@ -441,16 +468,73 @@ Job                                     Property, engine and depth              
 
 The bypass-order proof marks one bypass bin, chosen freely once per trace, with the value 1 and
 gives every other bypass bin the value 0. The merge never looks at bin values, so a bin taken
-out of order would show as the mark in the wrong place. Depth 6 covers about four segments,
-that is up to 16 regular bins and 32 bypass bins. A check of depth 8 had not finished step 7
-after four minutes, so the job stops at 6. The outstanding proof assumes a slice has fewer than
+out of order would show as the mark in the wrong place. Bins are numbered modulo 256, far more
+than the 16 that the bypass buffer holds. The induction holds because the testbench also
+asserts how the merge's state follows the bins already checked: the buffer holds the next bins
+of the stream and nothing above its count, the run still owed, the lane reached in the head
+group and the range of the last regular bin equal their counterparts in the testbench, and a
+group that is partly taken has been at the head since the cycle before. Slice tokens and
+``i_flush`` are not driven in this job. The outstanding proof assumes a slice has fewer than
 2^33 - 8 renormalization events, which the bound above gives.
 
-The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves it.
-The one-bin coder that ``alr_cabac`` replaced is kept under ``dv/formal/cabac/ref`` as the
-reference for a 12-bin miter of the whole coder (stages 1 to 3). That miter is not built, so
-stage 3 is checked against the standard only by simulation, in ``cabac`` and the top-level
-tests.
+``cabac_low`` assumes segments that follow the rules below. For the segments that the merge
+issues they follow from ``cabac_merge``, the stage 2 proofs and the input rules of the range
+coder:
+
+* every range, the range after every bin and the lead range lie in 256 to 510, and the rLPS of
+  an LPS (its range after the bin shifted right by its shift) is below its range,
+* a regular bin shifts at most 6 times, and a bin with the flush is an LPS with a shift of 7,
+* at most one bin of a segment has the flush,
+* the runs hold at most 8 bypass bins together, no bit of a run lies above its length, and an
+  empty slot has no run and no flush,
+* a slice token carries no bins.
+
+With these rules ``cabac_low`` proves the shift bound of 35 that ``cabac_outstanding`` assumes,
+so the outstanding run of the final coder stays below 2^33 - 8 for every slice within the event
+bound. The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves
+that it stays within 256 to 510.
+
+In ``cabac_low`` the expected terms are formed from the same input as the design's terms, so
+that equal logic is merged before the solver runs. The later stages are compared with low
+shifted by the segment plus the carry-save pair that the design holds, and ``cabac_low_tree``
+proves that the pair adds up to the sum of the terms. A check of the pair against a chain of
+eight adders from reset ran past 5 minutes with smtbmc yices and with smtbmc bitwuzla, and so
+did the column-by-column induction when it also followed that chain (smtbmc bitwuzla), so the
+tree is compared with the column-by-column sum alone. The two jobs together prove that low
+and the chunk after a segment equal the old low shifted by the segment plus the sum of every
+addend and run product at its position.
+
+Proofs that have not closed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 12-bin miter of the whole four-bin coder against the one-bin coder has not been built, so
+stage 3 as a whole is checked against the standard only by simulation, in ``cabac`` and the
+top-level tests. The one-bin coder that ``alr_cabac`` replaced is kept under
+``dv/formal/cabac/ref`` as the reference for it. The proofs above cover stages 1 and 2, the
+bypass merge and the low update up to its sum of addends. The parts still missing are listed
+below. The job under ``dv/formal/cabac/open`` is outside ``make formal`` because it does not
+finish.
+
+======================================= ==========================================================
+Part                                    State
+======================================= ==========================================================
+Low shifted by the segment plus the     ``cabac/open/cabac_low_serial``, which steps the bins of
+addends at their positions equals the   one segment one a cycle so that each induction step
+bin-serial update of low                sees one bin. Induction of depth 1. smtbmc bitwuzla and
+                                        smtbmc yices both ran past 5 minutes
+``alr_cabac_emit`` and                  Not attempted. The descriptors and bytes are not proved
+``alr_cabac_pack`` against the          against the outstanding-bit procedure of clause 9.3.4.2,
+standard's bit output                   the first bit of the slice and the flush of clause 9.3.4.5
+Join of the parts                       Not built. It would be a bounded check over 12 bins of
+                                        every mix of regular, bypass and terminate bins
+======================================= ==========================================================
+
+A single-step check of the terms stage against the bin-serial model was stopped after 3
+minutes with smtbmc bitwuzla, and the bare identity between a nine-term Horner evaluation with
+variable shifts and the sum of the same terms at their positions was stopped after 2 minutes
+with smtbmc yices. The low update is therefore split as above. The same identity written with
+free multipliers in place of the shifts is proved by yices in about a second, so a word-level
+form of the serial model is the likely way to close it.
 
 Bitstream writer
 ----------------

@@ -1,6 +1,7 @@
 // The low update against its addends, stage by stage. The terms stage must hold the addends,
-// run values and positions of the segment, and every later stage must hold low shifted by the
-// segment plus the carry-save pair. The reduction of the terms to that pair is not proved here.
+// run values and positions of the segment, the reduce stage must be the tree that
+// fv_cabac_low_tree proves, and every later stage must hold low shifted by the segment plus the
+// carry-save pair.
 module fv_cabac_low
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;
@@ -41,6 +42,7 @@ module fv_cabac_low
   wide_t                   ref_chunk_r;
 
   logic                    terms_match;
+  logic                    tree_match;
   logic                    reduce_match;
   logic                    half_match;
   logic                    update_match;
@@ -99,6 +101,13 @@ module fv_cabac_low
     if (u_low.update_valid_r) begin
       ref_chunk_r <= ref_update_r;
     end
+  end
+
+  // the reduce stage is the tree of fv_cabac_low_tree
+  always_comb begin
+    tree_t tree;
+    tree       = reduce_tree(u_low.term);
+    tree_match = (u_low.sum_nxt == tree.pair[0]) && (u_low.carry_nxt == tree.pair[1]);
   end
 
   // every stage register against the model of its own segment
@@ -162,6 +171,7 @@ module fv_cabac_low
   always_comb begin
     if (!first_r) begin
       assert (terms_match);
+      assert (tree_match);
       assert (reduce_match);
       assert (half_match);
       assert (u_low.low_r == ref_low_r);

@@ -72,23 +72,6 @@ package fv_cabac_low_pkg;
     return (run == 0) ? seg.lead_range : seg.range_next[run-1];
   endfunction
 
-  // bin-serial model of the segment
-  function automatic wide_t serial(logic [LOW_W-1:0] low, segment_t seg);
-    wide_t result;
-    result = wide_t'(low);
-    for (int run = 0; run < SEG_RUNS; run++) begin
-      if (run > 0 && seg.slot_valid[run-1]) begin
-        result = regular_bin(result, seg, run - 1);
-      end
-      for (int index = SEG_BYPASS - 1; index >= 0; index--) begin
-        if (index < 32'(seg.run_length[run])) begin
-          result = bypass_bin(result, seg.run_bins[run][index], run_range(seg, run));
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // A run of bypass bins coded from a low of zero leaves the range times its bins, read as a
   // binary number with the oldest bin on top.
   function automatic logic [PRODUCT_W-1:0] run_value(segment_t seg, int run);
@@ -154,14 +137,31 @@ package fv_cabac_low_pkg;
     return result;
   endfunction
 
-  // every addend moved to its position, added in stream order
-  function automatic wide_t placed_sum(terms_t terms);
-    wide_t result;
-    result = wide_t'(terms.run_value[0]) << terms.position[0];
-    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
-      result = result + (wide_t'(terms.addend[lane]) << terms.position[lane]);
-      result = result + (wide_t'(terms.run_value[lane+1]) << terms.position[lane+1]);
-    end
+  // the carry-save tree of the reduce stage: nine terms, seven levels of three to two
+  localparam int unsigned TREE_TERMS = SEG_SLOTS + SEG_RUNS;
+  localparam int unsigned TREE_LEVELS = 7;
+
+  typedef struct packed {
+    logic [TREE_LEVELS-2:0][1:0][WIDE_W-1:0] level;
+    logic [1:0][WIDE_W-1:0]                  pair;
+  } tree_t;
+
+  function automatic logic [1:0][WIDE_W-1:0] compress(wide_t first, wide_t second, wide_t third);
+    logic [1:0][WIDE_W-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = WIDE_W'({(first & second) | (first & third) | (second & third), 1'b0});
+    return result;
+  endfunction
+
+  function automatic tree_t reduce_tree(wide_t [TREE_TERMS-1:0] term);
+    tree_t result;
+    result.level[0] = compress(term[0], term[1], term[2]);
+    result.level[1] = compress(term[3], term[4], term[5]);
+    result.level[2] = compress(term[6], term[7], term[8]);
+    result.level[3] = compress(result.level[0][0], result.level[0][1], result.level[1][0]);
+    result.level[4] = compress(result.level[1][1], result.level[2][0], result.level[2][1]);
+    result.level[5] = compress(result.level[3][0], result.level[3][1], result.level[4][0]);
+    result.pair     = compress(result.level[5][0], result.level[5][1], result.level[4][1]);
     return result;
   endfunction
 
