@@ -1,5 +1,4 @@
-// the low update of one segment, bin by bin after clause 9.3.4.2 of the standard, and the
-// same update as a sum of addends at their final positions
+// segment rules, expected terms and the reduce tree of the low-update proofs
 package fv_cabac_low_pkg;
 
   import alr_pkg::*;
@@ -43,27 +42,6 @@ package fv_cabac_low_pkg;
     result &= flushes <= 1;
     if (seg.kind != SEG_BINS) begin
       result &= (seg.slot_valid == '0) && (bypass_total == 0);
-    end
-    return result;
-  endfunction
-
-  // one bypass bin: low doubles, then takes the range when the bin is 1
-  function automatic wide_t bypass_bin(wide_t low, logic value, logic [IRANGE_W-1:0] range);
-    return (low << 1) + (value ? wide_t'(range) : '0);
-  endfunction
-
-  // one regular bin: an LPS adds range - rLPS, then low is renormalized
-  function automatic wide_t regular_bin(wide_t low, segment_t seg, int lane);
-    wide_t                result;
-    logic  [IRANGE_W-1:0] range_lps;
-    result    = low;
-    range_lps = seg.range_next[lane] >> seg.shift[lane];
-    if (seg.lps[lane]) begin
-      result = result + wide_t'(IRANGE_W'(seg.range[lane] - range_lps));
-    end
-    result = result << seg.shift[lane];
-    if (seg.flush[lane]) begin
-      result = result << FLUSH_SHIFT;
     end
     return result;
   endfunction
@@ -115,6 +93,61 @@ package fv_cabac_low_pkg;
     positions_t position;
     position = positions(seg);
     return position[0] + SHIFT_W'(seg.run_length[0]);
+  endfunction
+
+  // the adds of a segment in stream order: run 0, slot 0, run 1, ... and run 4
+  localparam int unsigned ADDS = SEG_SLOTS + SEG_RUNS * SEG_BYPASS;
+
+  typedef struct packed {
+    logic [ADDS-1:0]               active;
+    logic [ADDS-1:0][IRANGE_W-1:0] value;
+    logic [ADDS-1:0][SHIFT_W-1:0]  place;
+    logic [ADDS-1:0][SHIFT_W-1:0]  landing;
+    logic [SHIFT_W-1:0]            shifts;
+  } adds_t;
+
+  // A regular bin adds range - rLPS before its shifts, a bypass bin adds its value after its
+  // one shift. Place is where the terms stage puts each value, landing is the number of shifts
+  // after the add, counted bin by bin from the end of the segment.
+  function automatic adds_t segment_adds(segment_t seg);
+    adds_t      result;
+    positions_t position;
+    int         step;
+    position = positions(seg);
+    step     = 0;
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      if (run > 0) begin
+        result.active[step] = seg.slot_valid[run-1];
+        result.place[step]  = position[run-1];
+        result.value[step]  = addend(seg, run - 1);
+        step++;
+      end
+      for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+        result.active[step] = bin < 32'(seg.run_length[run]);
+        result.place[step]  = position[run] + SHIFT_W'(bin);
+        result.value[step]  = seg.run_bins[run][bin] ? run_range(seg, run) : '0;
+        step++;
+      end
+    end
+    result.shifts = '0;
+    for (int run = SEG_RUNS - 1; run >= 0; run--) begin
+      for (int bin = 0; bin < SEG_BYPASS; bin++) begin
+        step                 = run * (SEG_BYPASS + 1) + SEG_BYPASS - 1 - bin;
+        result.landing[step] = result.shifts;
+        if (result.active[step]) begin
+          result.shifts = result.shifts + 1'b1;
+        end
+      end
+      if (run > 0) begin
+        step = run * (SEG_BYPASS + 1) - 1;
+        if (result.active[step]) begin
+          result.shifts = result.shifts + SHIFT_W'(seg.shift[run-1])
+              + (seg.flush[run-1] ? SHIFT_W'(FLUSH_SHIFT) : '0);
+        end
+        result.landing[step] = result.shifts;
+      end
+    end
+    return result;
   endfunction
 
   // addends, run values and positions of a segment
