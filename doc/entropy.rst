@@ -401,12 +401,14 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
-``SYNTHESIS`` defined. The properties of the stage 3 jobs also run as concurrent assertions in
-simulation, the outstanding bound inside ``alr_cabac_emit`` in every test and the bypass order
-in the ``cabac`` testbench. The times are wall clock, from one run of each job on this tree
-with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``, ``cabac_low_tree`` and
-``cabac_low_run`` were timed while other work kept the machine's load average between 9 and 20
-on its 8 cores.
+``SYNTHESIS`` defined. The outstanding bound also runs as a concurrent assertion inside
+``alr_cabac_emit`` in every test, and the bypass order in the ``cabac`` testbench. The checks
+that ``cabac_merge`` adds on the fields and ranges of a segment, and the low-update properties,
+are not written as concurrent assertions. In simulation the low update is checked only through
+the bytes compared with ``cabac_ref``. The times are wall clock, from one run of each job on
+this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
+``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
+while other work kept the machine's load average between 7 and 20 on its 8 cores.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -416,7 +418,7 @@ Job                                     Property, engine and depth              
                                         slice and below 2^33 - 8. Induction of depth 2
                                         and a bounded check of depth 20, smtbmc yices
 ``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results, proved,
-                                        any bypass groups and any credit. Every bypass  88 s
+                                        any bypass groups and any credit. Every bypass  63 s
                                         bin leaves in stream order, a regular bin
                                         leaves only after the bypass bins of the bin
                                         before it, the bins of a group leave once each,
@@ -427,7 +429,7 @@ Job                                     Property, engine and depth              
                                         bypass bins. Induction of depth 1, smtbmc
                                         bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
-                                        the rules below. The terms stage holds the      14 s
+                                        the rules below. The terms stage holds the      15 s
                                         addends, run products and positions of its
                                         segment and a total shift of at most 35, the
                                         reduce stage is the tree of
@@ -436,14 +438,24 @@ Job                                     Property, engine and depth              
                                         plus the carry-save pair. Induction of depth
                                         1, smtbmc bitwuzla
 ``cabac/cabac_low_tree``                The carry-save tree of seven three-to-two       proved,
-                                        levels, with any nine 46-bit terms, adds up to  11 s
-                                        the sum of the terms formed column by column
-                                        with a carry. The columns are stepped one a
-                                        cycle and the induction relates the carry of
-                                        the sum to the tree's carries into the column.
-                                        Induction of depth 1, smtbmc bitwuzla
+                                        levels with any nine 46-bit terms, its pair     23 s
+                                        added and any tenth word added to that, equals
+                                        the sum of all ten words formed column by
+                                        column with a carry. Induction of depth 1,
+                                        smtbmc bitwuzla
+``cabac/cabac_low_serial``              The bin-serial update of low over any segment   proved,
+                                        that meets the rules below equals the sum of    116 s
+                                        low, the addends and the bypass bin values,
+                                        each at the position that the terms stage
+                                        uses. Induction of depth 1, smtbmc bitwuzla
+``cabac/cabac_low_place``               For every bin of such a segment, the shifts     proved,
+                                        after its add, counted bin by bin from the end  3 s
+                                        of the segment, equal the position that the
+                                        terms stage uses, and all shifts together equal
+                                        the segment's total shift. No state, one step,
+                                        smtbmc bitwuzla
 ``cabac/cabac_low_run``                 A run of up to 8 bypass bins coded one bin at a proved,
-                                        time from a low of zero equals its range times  13 s
+                                        time from a low of zero equals its range times  14 s
                                         its bins, the product that the terms stage
                                         forms. The check has no state, so its one step
                                         covers every range, length and value. smtbmc
@@ -494,15 +506,27 @@ so the outstanding run of the final coder stays below 2^33 - 8 for every slice w
 bound. The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves
 that it stays within 256 to 510.
 
+The low update is proved in parts that meet in sums of words. ``cabac_low`` ties the design to
+the addends, run products and positions of each segment, its reduce stage to the tree, and low
+and the chunk to low shifted by the segment plus the carry-save pair. ``cabac_low_tree`` shows
+that this equals the sum of the shifted low and the nine terms. ``cabac_low_serial`` shows that
+the bin-serial update equals the sum of the shifted low, the addends and every bypass bin's
+value at the positions of the terms stage, and ``cabac_low_place`` that those positions are the
+shifts that follow each bin in the standard's order. A run product is the sum of its partial
+products, so the two sums hold the same words, and ``cabac_low_run`` checks the product against
+the bins of the run coded one at a time. Low and the chunk after every segment therefore equal
+the bin-serial update of clauses 9.3.4.2 and 9.3.4.4, with the flush of a terminate bin as two
+more shifts.
+
 In ``cabac_low`` the expected terms are formed from the same input as the design's terms, so
-that equal logic is merged before the solver runs. The later stages are compared with low
-shifted by the segment plus the carry-save pair that the design holds, and ``cabac_low_tree``
-proves that the pair adds up to the sum of the terms. A check of the pair against a chain of
-eight adders from reset ran past 5 minutes with smtbmc yices and with smtbmc bitwuzla, and so
-did the column-by-column induction when it also followed that chain (smtbmc bitwuzla), so the
-tree is compared with the column-by-column sum alone. The two jobs together prove that low
-and the chunk after a segment equal the old low shifted by the segment plus the sum of every
-addend and run product at its position.
+that equal logic is merged before the solver runs. The serial update of ``cabac_low_serial`` is
+carried out one bit of one add per cycle, column by column and within a column bin by bin, with
+a carry for every add, so that each induction step sees one full adder. Checks that compared
+word-level forms directly did not finish: the terms stage against a bin-serial model in one
+step was stopped after 3 minutes (smtbmc bitwuzla), a nine-term Horner evaluation against the
+sum of its terms after 2 minutes (smtbmc yices), the carry-save pair against a chain of eight
+adders ran past 5 minutes (smtbmc yices and smtbmc bitwuzla), and walks that took a whole
+column or a whole bin per cycle were stopped after 3 to 6 minutes.
 
 Proofs that have not closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,30 +535,17 @@ The 12-bin miter of the whole four-bin coder against the one-bin coder has not b
 stage 3 as a whole is checked against the standard only by simulation, in ``cabac`` and the
 top-level tests. The one-bin coder that ``alr_cabac`` replaced is kept under
 ``dv/formal/cabac/ref`` as the reference for it. The proofs above cover stages 1 and 2, the
-bypass merge and the low update up to its sum of addends. The parts still missing are listed
-below. The job under ``dv/formal/cabac/open`` is outside ``make formal`` because it does not
-finish.
+bypass merge and the low update. The parts still missing are these:
 
 ======================================= ==========================================================
 Part                                    State
 ======================================= ==========================================================
-Low shifted by the segment plus the     ``cabac/open/cabac_low_serial``, which steps the bins of
-addends at their positions equals the   one segment one a cycle so that each induction step
-bin-serial update of low                sees one bin. Induction of depth 1. smtbmc bitwuzla and
-                                        smtbmc yices both ran past 5 minutes
 ``alr_cabac_emit`` and                  Not attempted. The descriptors and bytes are not proved
 ``alr_cabac_pack`` against the          against the outstanding-bit procedure of clause 9.3.4.2,
 standard's bit output                   the first bit of the slice and the flush of clause 9.3.4.5
 Join of the parts                       Not built. It would be a bounded check over 12 bins of
                                         every mix of regular, bypass and terminate bins
 ======================================= ==========================================================
-
-A single-step check of the terms stage against the bin-serial model was stopped after 3
-minutes with smtbmc bitwuzla, and the bare identity between a nine-term Horner evaluation with
-variable shifts and the sum of the same terms at their positions was stopped after 2 minutes
-with smtbmc yices. The low update is therefore split as above. The same identity written with
-free multipliers in place of the shifts is proved by yices in about a second, so a word-level
-form of the serial model is the likely way to close it.
 
 Bitstream writer
 ----------------

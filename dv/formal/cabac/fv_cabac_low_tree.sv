@@ -31,9 +31,9 @@ module fv_cabac_low_tree
   logic  [           4:0] column_total;
   logic  [           3:0] held_carries;
 
-  assign tree         = reduce_tree(terms_r);
-  assign pair_sum     = tree.pair[0] + tree.pair[1];
-  assign pair_carries = pair_sum ^ tree.pair[0] ^ tree.pair[1];
+  assign tree          = reduce_tree(terms_r);
+  assign pair_sum      = tree.pair[0] + tree.pair[1];
+  assign pair_carries  = pair_sum ^ tree.pair[0] ^ tree.pair[1];
   assign total         = low_r + pair_sum;
   assign total_carries = total ^ low_r ^ pair_sum;
 
