@@ -483,11 +483,14 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
-``SYNTHESIS`` defined. The properties of the stage 3 jobs also run as concurrent assertions in
-simulation, the outstanding bound inside ``alr_cabac_emit`` in every test and the bypass order
-in the ``cabac`` testbench.
-The times are wall clock, from one run of each job on this tree with sby in the job's own
-folder.
+``SYNTHESIS`` defined. The outstanding bound also runs as a concurrent assertion inside
+``alr_cabac_emit`` in every test, and the bypass order in the ``cabac`` testbench. The checks
+that ``cabac_merge`` adds on the fields and ranges of a segment, and the low-update properties,
+are not written as concurrent assertions. In simulation the low update is checked only through
+the bytes compared with ``cabac_ref``. The times are wall clock, from one run of each job on
+this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
+``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
+while other work kept the machine's load average between 7 and 20 on its 8 cores.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -496,13 +499,49 @@ Job                                     Property, engine and depth              
                                         outstanding run is at most the events of the    4 s
                                         slice and below 2^33 - 8. Induction of depth 2
                                         and a bounded check of depth 20, smtbmc yices
-``cabac/cabac_merge``                   ``alr_cabac_merge`` from reset with any groups  no failure,
-                                        of results, any bypass groups and any credit.   35 s
-                                        Every bypass bin leaves in stream order, a
-                                        regular bin leaves only after the bypass bins
-                                        of the bin before it, and the bins of a group
-                                        leave once each, in lane order. Bounded, depth
-                                        6, smtbmc bitwuzla
+``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results, proved,
+                                        any bypass groups and any credit. Every bypass  63 s
+                                        bin leaves in stream order, a regular bin
+                                        leaves only after the bypass bins of the bin
+                                        before it, the bins of a group leave once each,
+                                        in lane order, each regular bin keeps the
+                                        range, shift and LPS flag of its result, a
+                                        bypass run takes the range left by the regular
+                                        bin before it, and a segment holds at most 8
+                                        bypass bins. Induction of depth 1, smtbmc
+                                        bitwuzla
+``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
+                                        the rules below. The terms stage holds the      15 s
+                                        addends, run products and positions of its
+                                        segment and a total shift of at most 35, the
+                                        reduce stage is the tree of
+                                        ``cabac_low_tree``, and low, the bit above it
+                                        and the chunk equal low shifted by the segment
+                                        plus the carry-save pair. Induction of depth
+                                        1, smtbmc bitwuzla
+``cabac/cabac_low_tree``                The carry-save tree of seven three-to-two       proved,
+                                        levels with any nine 46-bit terms, its pair     23 s
+                                        added and any tenth word added to that, equals
+                                        the sum of all ten words formed column by
+                                        column with a carry. Induction of depth 1,
+                                        smtbmc bitwuzla
+``cabac/cabac_low_serial``              The bin-serial update of low over any segment   proved,
+                                        that meets the rules below equals the sum of    116 s
+                                        low, the addends and the bypass bin values,
+                                        each at the position that the terms stage
+                                        uses. Induction of depth 1, smtbmc bitwuzla
+``cabac/cabac_low_place``               For every bin of such a segment, the shifts     proved,
+                                        after its add, counted bin by bin from the end  3 s
+                                        of the segment, equal the position that the
+                                        terms stage uses, and all shifts together equal
+                                        the segment's total shift. No state, one step,
+                                        smtbmc bitwuzla
+``cabac/cabac_low_run``                 A run of up to 8 bypass bins coded one bin at a proved,
+                                        time from a low of zero equals its range times  14 s
+                                        its bins, the product that the terms stage
+                                        forms. The check has no state, so its one step
+                                        covers every range, length and value. smtbmc
+                                        bitwuzla
 ``cabac_hpc/cabac_hpc_contexts``        Stage 1 and the context memory against the      proved,
                                         one-bin procedure. Induction of depth 1, smtbmc 87 s
                                         bitwuzla
@@ -523,16 +562,72 @@ Job                                     Property, engine and depth              
 
 The bypass-order proof marks one bypass bin, chosen freely once per trace, with the value 1 and
 gives every other bypass bin the value 0. The merge never looks at bin values, so a bin taken
-out of order would show as the mark in the wrong place. Depth 6 covers about four segments,
-that is up to 16 regular bins and 32 bypass bins. A check of depth 8 had not finished step 7
-after four minutes, so the job stops at 6. The outstanding proof assumes a slice has fewer than
+out of order would show as the mark in the wrong place. Bins are numbered modulo 256, far more
+than the 16 that the bypass buffer holds. The induction holds because the testbench also
+asserts how the merge's state follows the bins already checked: the buffer holds the next bins
+of the stream and nothing above its count, the run still owed, the lane reached in the head
+group and the range of the last regular bin equal their counterparts in the testbench, and a
+group that is partly taken has been at the head since the cycle before. Slice tokens and
+``i_flush`` are not driven in this job. The outstanding proof assumes a slice has fewer than
 2^33 - 8 renormalization events, which the bound above gives.
 
-The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves it.
-The one-bin coder that ``alr_cabac`` replaced is kept under ``dv/formal/cabac/ref`` as the
-reference for a 12-bin miter of the whole coder (stages 1 to 3). That miter is not built, so
-stage 3 is checked against the standard only by simulation, in ``cabac`` and the top-level
-tests.
+``cabac_low`` assumes segments that follow the rules below. For the segments that the merge
+issues they follow from ``cabac_merge``, the stage 2 proofs and the input rules of the range
+coder:
+
+* every range, the range after every bin and the lead range lie in 256 to 510, and the rLPS of
+  an LPS (its range after the bin shifted right by its shift) is below its range,
+* a regular bin shifts at most 6 times, and a bin with the flush is an LPS with a shift of 7,
+* at most one bin of a segment has the flush,
+* the runs hold at most 8 bypass bins together, no bit of a run lies above its length, and an
+  empty slot has no run and no flush,
+* a slice token carries no bins.
+
+With these rules ``cabac_low`` proves the shift bound of 35 that ``cabac_outstanding`` assumes,
+so the outstanding run of the final coder stays below 2^33 - 8 for every slice within the event
+bound. The range of the final coder is the stage 2 range register, so ``cabac_hpc_range`` proves
+that it stays within 256 to 510.
+
+The low update is proved in parts that meet in sums of words. ``cabac_low`` ties the design to
+the addends, run products and positions of each segment, its reduce stage to the tree, and low
+and the chunk to low shifted by the segment plus the carry-save pair. ``cabac_low_tree`` shows
+that this equals the sum of the shifted low and the nine terms. ``cabac_low_serial`` shows that
+the bin-serial update equals the sum of the shifted low, the addends and every bypass bin's
+value at the positions of the terms stage, and ``cabac_low_place`` that those positions are the
+shifts that follow each bin in the standard's order. A run product is the sum of its partial
+products, so the two sums hold the same words, and ``cabac_low_run`` checks the product against
+the bins of the run coded one at a time. Low and the chunk after every segment therefore equal
+the bin-serial update of clauses 9.3.4.2 and 9.3.4.4, with the flush of a terminate bin as two
+more shifts.
+
+In ``cabac_low`` the expected terms are formed from the same input as the design's terms, so
+that equal logic is merged before the solver runs. The serial update of ``cabac_low_serial`` is
+carried out one bit of one add per cycle, column by column and within a column bin by bin, with
+a carry for every add, so that each induction step sees one full adder. Checks that compared
+word-level forms directly did not finish: the terms stage against a bin-serial model in one
+step was stopped after 3 minutes (smtbmc bitwuzla), a nine-term Horner evaluation against the
+sum of its terms after 2 minutes (smtbmc yices), the carry-save pair against a chain of eight
+adders ran past 5 minutes (smtbmc yices and smtbmc bitwuzla), and walks that took a whole
+column or a whole bin per cycle were stopped after 3 to 6 minutes.
+
+Proofs that have not closed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 12-bin miter of the whole four-bin coder against the one-bin coder has not been built, so
+stage 3 as a whole is checked against the standard only by simulation, in ``cabac`` and the
+top-level tests. The one-bin coder that ``alr_cabac`` replaced is kept under
+``dv/formal/cabac/ref`` as the reference for it. The proofs above cover stages 1 and 2, the
+bypass merge and the low update. The parts still missing are these:
+
+======================================= ==========================================================
+Part                                    State
+======================================= ==========================================================
+``alr_cabac_emit`` and                  Not attempted. The descriptors and bytes are not proved
+``alr_cabac_pack`` against the          against the outstanding-bit procedure of clause 9.3.4.2,
+standard's bit output                   the first bit of the slice and the flush of clause 9.3.4.5
+Join of the parts                       Not built. It would be a bounded check over 12 bins of
+                                        every mix of regular, bypass and terminate bins
+======================================= ==========================================================
 
 Bitstream writer
 ----------------
