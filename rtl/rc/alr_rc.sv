@@ -43,10 +43,48 @@ module alr_rc
   localparam logic signed [SCALED_W-1:0] OFFSET_LIMIT = 6;
   localparam logic signed [DELTA_W-1:0] STEP_LIMIT = 6;
 
+  // byte cap constants (encoding rules, Byte cap)
+  localparam int unsigned CAP_LAG = 16;
+  localparam int unsigned CAP_FULL_BITS = 3200;
+  localparam int unsigned CAP_FULL_BINS = 9600;
+  localparam int unsigned CAP_REDUCED_BITS = 64;
+  localparam int unsigned CAP_REDUCED_BINS = 10;
+  localparam int unsigned CAP_QP_BITS = 320;
+  localparam int unsigned CAP_QP_BINS = 52;
+  localparam int unsigned CAP_HEADER_BYTES = 20;
+
+  localparam int unsigned CAP_DEPTH = 2 * CAP_LAG;
+  localparam int unsigned CAP_HELD_W = $clog2(CAP_DEPTH + 1);
+  localparam int unsigned CAP_STAGES = 9;
+  localparam int unsigned CAP_LB_W = 24;
+  localparam int unsigned CAP_LG_W = 21;
+  localparam int unsigned CAP_SUM_W = 35;
+  localparam int unsigned CAP_WIDE_W = 42;
+  localparam int unsigned CAP_QUOT_W = 18;
+  localparam int unsigned CAP_RECIP_IN_W = 21;
+  localparam int unsigned CAP_RECIP_SHIFT = 24;
+  localparam int unsigned CAP_PRODUCT_W = 2 * MB_ADDR_W;
+  localparam logic [CAP_LB_W-1:0] CAP_LB_BASE = CAP_LB_W'(CAP_LAG * CAP_FULL_BITS + CAP_QP_BITS);
+  localparam logic [CAP_LG_W-1:0] CAP_LG_BASE = CAP_LG_W'(CAP_LAG * CAP_FULL_BINS + CAP_QP_BINS);
+
+  // bytes per slice still to start in BX, header and rounding, divided in two halves so that
+  // 2^24 / 11 rounded up divides exactly every dividend below 2^21
+  localparam int unsigned CAP_SLICE_BYTES = CAP_HEADER_BYTES + 2;
+  localparam int unsigned CAP_HALF_SLICE = CAP_SLICE_BYTES / 2;
+  localparam logic [CAP_RECIP_IN_W-1:0] CAP_RECIP = CAP_RECIP_IN_W'(
+      ((1 << CAP_RECIP_SHIFT) + CAP_HALF_SLICE - 1) / CAP_HALF_SLICE);
+
   typedef struct packed {
     logic [SUM_W-1:0] row;
     logic [SUM_W-1:0] total;
   } row_sums_t;
+
+  // decision for macroblock mb_addr = j + D, from the count of j
+  typedef struct packed {
+    logic [JOB_W-1:0]     job;
+    logic [MB_ADDR_W-1:0] mb_addr;
+    logic                 reduce;
+  } cap_flag_t;
 
   // base-2 logarithm in eighths, by normalizing the value to the top bit
   function automatic logic [LOG_W-1:0] log_eighths(input logic [NORM_W-1:0] value);
@@ -82,87 +120,151 @@ module alr_rc
   endfunction
 
   // macroblock path
-  logic                                   one_valid_r;
-  cd_mb_t                                 one_mb_r;
-  logic signed [    DIFF_W-1:0]           one_diff_r;
-  logic                                   one_advance;
-  logic                                   two_valid_r;
-  cd_mb_t                                 two_mb_r;
-  logic signed [  OFFSET_W-1:0]           two_offset_r;
-  logic                                   two_advance;
-  logic                                   two_row_ready;
-  logic        [     AVG_W-1:0]           avg_r;
-  logic        [ ACT_LOG_W-1:0]           act_log;
-  logic        [     AVG_W-1:0]           avg_base;
-  logic signed [       AVG_W:0]           avg_step;
-  logic signed [    DIFF_W-1:0]           diff;
-  logic signed [  OFFSET_W-1:0]           offset;
-  logic                                   in_rc_enable;
-  logic        [           2:0]           one_strength;
-  logic                                   two_rc_enable;
-  logic        [      QP_W-1:0]           two_qp;
-  logic        [      QP_W-1:0]           two_qp_min;
-  logic        [      QP_W-1:0]           two_qp_max;
+  logic                                                 one_valid_r;
+  cd_mb_t                                               one_mb_r;
+  logic signed [             DIFF_W-1:0]                one_diff_r;
+  logic                                                 one_advance;
+  logic                                                 two_valid_r;
+  cd_mb_t                                               two_mb_r;
+  logic signed [           OFFSET_W-1:0]                two_offset_r;
+  logic                                                 two_advance;
+  logic                                                 two_row_ready;
+  logic        [              AVG_W-1:0]                avg_r;
+  logic        [          ACT_LOG_W-1:0]                act_log;
+  logic        [              AVG_W-1:0]                avg_base;
+  logic signed [                AVG_W:0]                avg_step;
+  logic signed [             DIFF_W-1:0]                diff;
+  logic signed [           OFFSET_W-1:0]                offset;
+  logic                                                 in_rc_enable;
+  logic        [                    2:0]                one_strength;
+  logic                                                 two_rc_enable;
+  logic        [               QP_W-1:0]                two_qp;
+  logic        [               QP_W-1:0]                two_qp_min;
+  logic        [               QP_W-1:0]                two_qp_max;
 
   // fork
-  loop_mb_t                               push_mb;
-  logic                                   push_ready;
-  logic                                   head_valid;
-  logic                                   pop;
-  logic                                   fd_fire;
-  logic                                   chroma_fire;
-  logic                                   fd_taken_r;
-  logic                                   chroma_taken_r;
-  logic        [   COUNT_W-1:0]           count;
+  loop_mb_t                                             push_mb;
+  logic                                                 push_ready;
+  logic                                                 head_valid;
+  logic                                                 pop;
+  logic                                                 fd_fire;
+  logic                                                 chroma_fire;
+  logic                                                 fd_taken_r;
+  logic                                                 chroma_taken_r;
+  logic        [            COUNT_W-1:0]                count;
 
   // bit counts
-  logic                                   bits_rc_enable;
-  logic        [    MB_X_W-1:0]           bits_width;
-  logic        [    ROWS_W-1:0]           bits_height;
-  logic                                   bits_first;
-  logic        [       SUM_W:0]           total_sum;
-  logic        [    MB_X_W-1:0]           bits_col;
-  logic        [    ROWS_W-1:0]           bits_row;
-  logic                                   bits_row_end;
-  logic        [    MB_X_W-1:0]           col_r;
-  logic        [    ROWS_W-1:0]           row_r;
-  logic        [     SUM_W-1:0]           row_sum_r;
-  logic        [     SUM_W-1:0]           total_r;
-  logic                                   sums_push_r;
-  logic                                   sums_ready;
-  logic                                   sums_valid;
-  row_sums_t                              sums_head;
-  logic        [   COUNT_W-1:0]           sums_count;
+  logic                                                 bits_rc_enable;
+  logic        [             MB_X_W-1:0]                bits_width;
+  logic        [             ROWS_W-1:0]                bits_height;
+  logic                                                 bits_first;
+  logic        [                SUM_W:0]                total_sum;
+  logic        [             MB_X_W-1:0]                bits_col;
+  logic        [             ROWS_W-1:0]                bits_row;
+  logic                                                 bits_row_end;
+  logic        [             MB_X_W-1:0]                col_r;
+  logic        [             ROWS_W-1:0]                row_r;
+  logic        [              SUM_W-1:0]                row_sum_r;
+  logic        [              SUM_W-1:0]                total_r;
+  logic                                                 sums_push_r;
+  logic                                                 sums_ready;
+  logic                                                 sums_valid;
+  row_sums_t                                            sums_head;
+  logic        [            COUNT_W-1:0]                sums_count;
 
   // row qp
-  logic                                   frame_start;
-  logic                                   active_r;
-  logic        [     JOB_W-1:0]           frame_job_r;
-  logic        [    ROWS_W-1:0]           next_row_r;
-  logic        [           1:0][QP_W-1:0] row_qp_r;
-  logic        [    ROWS_W-1:0]           frame_height;
-  logic        [     SUM_W-1:0]           frame_target;
-  logic        [      QP_W-1:0]           frame_qp_min;
-  logic        [      QP_W-1:0]           frame_qp_max;
-  logic                                   issue;
-  logic        [ROW_STAGES-1:0]           stage_valid_r;
-  logic        [     SUM_W-1:0]           s1_bits_r;
-  logic        [     SUM_W-1:0]           s1_left_r;
-  logic        [    ROWS_W-1:0]           s1_rows_r;
-  logic                                   s1_over_r;
-  logic                                   s1_zero_r;
-  logic        [ PRODUCT_W-1:0]           s2_product_r;
-  logic        [     LOG_W-1:0]           s2_left_log_r;
-  logic                                   s2_over_r;
-  logic                                   s2_zero_r;
-  logic        [     LOG_W-1:0]           s3_product_log_r;
-  logic        [     LOG_W-1:0]           s3_left_log_r;
-  logic                                   s3_over_r;
-  logic                                   s3_zero_r;
-  logic signed [    STEP_W-1:0]           s4_step_r;
-  logic signed [    STEP_W-1:0]           step;
-  logic signed [  QP_SUM_W-1:0]           row_qp_sum;
-  logic        [      QP_W-1:0]           row_qp_new;
+  logic                                                 frame_start;
+  logic                                                 active_r;
+  logic        [              JOB_W-1:0]                frame_job_r;
+  logic        [             ROWS_W-1:0]                next_row_r;
+  logic        [                    1:0][     QP_W-1:0] row_qp_r;
+  logic        [             ROWS_W-1:0]                frame_height;
+  logic        [              SUM_W-1:0]                frame_target;
+  logic        [               QP_W-1:0]                frame_qp_min;
+  logic        [               QP_W-1:0]                frame_qp_max;
+  logic                                                 issue;
+  logic        [         ROW_STAGES-1:0]                stage_valid_r;
+  logic        [              SUM_W-1:0]                s1_bits_r;
+  logic        [              SUM_W-1:0]                s1_left_r;
+  logic        [             ROWS_W-1:0]                s1_rows_r;
+  logic                                                 s1_over_r;
+  logic                                                 s1_zero_r;
+  logic        [          PRODUCT_W-1:0]                s2_product_r;
+  logic        [              LOG_W-1:0]                s2_left_log_r;
+  logic                                                 s2_over_r;
+  logic                                                 s2_zero_r;
+  logic        [              LOG_W-1:0]                s3_product_log_r;
+  logic        [              LOG_W-1:0]                s3_left_log_r;
+  logic                                                 s3_over_r;
+  logic                                                 s3_zero_r;
+  logic signed [             STEP_W-1:0]                s4_step_r;
+  logic signed [             STEP_W-1:0]                step;
+  logic signed [           QP_SUM_W-1:0]                row_qp_sum;
+  logic        [               QP_W-1:0]                row_qp_new;
+
+  // byte cap counts
+  logic        [          MB_ADDR_W-1:0]                count_frame_mbs;
+  logic        [          MB_ADDR_W-1:0]                count_slice_mbs;
+  logic                                                 count_needed;
+  logic                                                 count_take;
+  logic        [          MB_ADDR_W-1:0]                count_mb;
+  logic        [          MB_ADDR_W-1:0]                slice_pos;
+  logic        [          MB_ADDR_W-1:0]                slice_pos_r;
+  logic        [          MB_ADDR_W-1:0]                slices_started;
+  logic        [          MB_ADDR_W-1:0]                slices_started_r;
+  logic        [         CAP_HELD_W-1:0]                cap_held_r;
+  logic        [         CAP_STAGES-1:0]                cap_valid_r;
+  logic        [         CAP_STAGES-1:0][    JOB_W-1:0] cap_job_r;
+  logic        [         CAP_STAGES-1:0][MB_ADDR_W-1:0] cap_mb_r;
+  logic        [         CAP_STAGES-1:0][MB_ADDR_W-1:0] cap_started_r;
+  logic        [              SUM_W-1:0]                cap1_bytes_r;
+  logic        [              SUM_W-1:0]                cap1_tail_r;
+  logic signed [       CAP_EXCESS_W-1:0]                cap1_excess_r;
+  logic        [          MB_ADDR_W-1:0]                cap1_rest_r;
+  logic        [              SUM_W-1:0]                cap2_bytes_r;
+  logic        [              SUM_W-1:0]                cap2_tail_r;
+  logic signed [       CAP_EXCESS_W-1:0]                cap2_excess_r;
+  logic        [           CAP_LB_W-1:0]                cap2_bits_reserve_r;
+  logic        [           CAP_LG_W-1:0]                cap2_bins_reserve_r;
+  logic        [              SUM_W-1:0]                cap3_bytes_r;
+  logic signed [       CAP_EXCESS_W-1:0]                cap3_excess_r;
+  logic        [                SUM_W:0]                cap3_tail_sum_r;
+  logic        [           CAP_LG_W+1:0]                cap3_bins_triple_r;
+  logic        [          CAP_SUM_W-1:0]                cap3_bins_frame_r;
+  logic        [              SUM_W-1:0]                cap4_bytes_r;
+  logic        [          CAP_SUM_W-1:0]                cap4_bits_scaled_r;
+  logic signed [         CAP_WIDE_W-1:0]                cap4_bins_excess_r;
+  logic        [          CAP_SUM_W-1:0]                cap5_bound_bits_r;
+  logic signed [         CAP_WIDE_W-1:0]                cap5_bound_bins_r;
+  logic signed [         CAP_WIDE_W-1:0]                cap6_margin_bits_r;
+  logic signed [         CAP_WIDE_W-1:0]                cap6_margin_bins_r;
+  logic                                                 cap7_negative_r;
+  logic        [         CAP_QUOT_W-1:0]                cap7_slices_bits_r;
+  logic        [         CAP_QUOT_W-1:0]                cap7_slices_bins_r;
+  logic                                                 cap8_negative_r;
+  logic        [          MB_ADDR_W-1:0]                cap8_slices_r;
+  logic                                                 cap9_negative_r;
+  logic        [      CAP_PRODUCT_W-1:0]                cap9_product_r;
+  logic                                                 flag_push;
+  cap_flag_t                                            flag_new;
+  logic                                                 flag_room;
+  logic                                                 flag_valid;
+  cap_flag_t                                            flag_head;
+  logic                                                 flag_pop;
+  logic                                                 flag_stale;
+  logic                                                 flag_match;
+  logic        [$clog2(CAP_DEPTH+1)-1:0]                flag_count;
+  logic        [              JOB_W-1:0]                decided_job_r;
+  logic        [          MB_ADDR_W-1:0]                decided_next_r;
+  logic        [          JOB_SLOTS-1:0]                reached_r;
+
+  // byte cap decision in stage two
+  logic                                                 two_capped;
+  logic                                                 two_lagged;
+  logic                                                 two_sticky;
+  logic                                                 two_cap_ready;
+  logic                                                 two_reduced;
+  logic                                                 unused_cap;
 
   // stage one: activity against the running average
   assign in_rc_enable = i_jobs[i_mb.pos.job].rc_enable;
@@ -234,7 +336,7 @@ module alr_rc
   assign two_qp_max = i_jobs[two_mb_r.pos.job].qp_max;
   assign two_row_ready = !two_rc_enable || (two_mb_r.pos.mb_y < ROWS_W'(2))
       || (two_mb_r.pos.mb_y < next_row_r);
-  assign two_advance = two_valid_r && two_row_ready && push_ready;
+  assign two_advance = two_valid_r && two_row_ready && two_cap_ready && push_ready;
 
   always_comb begin
     logic        [    QP_W-1:0] row_qp;
@@ -244,8 +346,10 @@ module alr_rc
 
     push_mb         = '0;
     push_mb.cd      = two_mb_r;
-    push_mb.reduced = 1'b0;
-    if (!two_rc_enable) begin
+    push_mb.reduced = two_reduced;
+    if (two_reduced) begin
+      push_mb.qp = QP_W'(QP_MAX);
+    end else if (!two_rc_enable) begin
       push_mb.qp = two_qp;
     end else if (sum < $signed({2'b00, two_qp_min})) begin
       push_mb.qp = two_qp_min;
@@ -263,7 +367,7 @@ module alr_rc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(two_valid_r && two_row_ready),
+      .i_valid(two_valid_r && two_row_ready && two_cap_ready),
       .o_ready(push_ready),
       .i_data (push_mb),
       .o_valid(head_valid),
@@ -451,20 +555,250 @@ module alr_rc
     end
   end
 
-  // the byte cap is not decided yet (encoding rules, Byte cap): counts are taken and dropped
-  logic unused_cap;
-  assign o_cap_ready = 1'b1;
-  assign o_cap_reached = '0;
-  assign unused_cap = ^{i_cap_valid, i_cap};
+  // byte cap: counts the frame still needs, with the slice position of each
+  assign count_frame_mbs = i_jobs[i_cap.job].frame_mbs;
+  assign count_slice_mbs = i_jobs[i_cap.job].slice_mbs;
+  assign count_mb = i_cap.mb_addr + MB_ADDR_W'(CAP_LAG);
+  assign count_needed = (i_jobs[i_cap.job].byte_cap != '0) && (count_mb < count_frame_mbs)
+      && !reached_r[i_cap.job];
+  assign o_cap_ready = i_rst_n && !i_flush && (32'(cap_held_r) < CAP_DEPTH);
+  assign count_take = i_cap_valid && o_cap_ready && count_needed;
+
+  always_comb begin
+    if (i_cap.mb_addr == '0) begin
+      slice_pos      = '0;
+      slices_started = MB_ADDR_W'(1);
+    end else begin
+      slice_pos      = (slice_pos_r + 1'b1 == count_slice_mbs) ? '0 : slice_pos_r + 1'b1;
+      slices_started = slices_started_r + MB_ADDR_W'(slice_pos == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (count_take) begin
+      slice_pos_r      <= slice_pos;
+      slices_started_r <= slices_started;
+    end
+  end
+
+  // counts taken and not yet decided or dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cap_held_r  <= '0;
+      cap_valid_r <= '0;
+    end else begin
+      cap_valid_r <= {cap_valid_r[CAP_STAGES-2:0], count_take};
+      if (count_take && !flag_pop) begin
+        cap_held_r <= cap_held_r + 1'b1;
+      end else if (flag_pop && !count_take) begin
+        cap_held_r <= cap_held_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (count_take) begin
+      cap_job_r[0]     <= i_cap.job;
+      cap_mb_r[0]      <= count_mb;
+      cap_started_r[0] <= slices_started;
+    end
+    for (int stage = 1; stage < CAP_STAGES; stage++) begin
+      if (cap_valid_r[stage-1]) begin
+        cap_job_r[stage]     <= cap_job_r[stage-1];
+        cap_mb_r[stage]      <= cap_mb_r[stage-1];
+        cap_started_r[stage] <= cap_started_r[stage-1];
+      end
+    end
+  end
+
+  // c1: R = N - 1 - n
+  always_ff @(posedge i_clk) begin
+    if (count_take) begin
+      cap1_bytes_r  <= i_cap.bytes;
+      cap1_tail_r   <= i_cap.tail;
+      cap1_excess_r <= i_cap.excess;
+      cap1_rest_r   <= count_frame_mbs - count_mb - 1'b1;
+    end
+  end
+
+  // c2: LB and LG
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[0]) begin
+      cap2_bytes_r        <= cap1_bytes_r;
+      cap2_tail_r         <= cap1_tail_r;
+      cap2_excess_r       <= cap1_excess_r;
+      cap2_bits_reserve_r <= CAP_LB_W'(cap1_rest_r) * CAP_LB_W'(CAP_REDUCED_BITS) + CAP_LB_BASE;
+      cap2_bins_reserve_r <= CAP_LG_W'(cap1_rest_r) * CAP_LG_W'(CAP_REDUCED_BINS) + CAP_LG_BASE;
+    end
+  end
+
+  // c3
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[1]) begin
+      cap3_bytes_r       <= cap2_bytes_r;
+      cap3_excess_r      <= cap2_excess_r;
+      cap3_tail_sum_r    <= (SUM_W + 1)'(cap2_tail_r) + (SUM_W + 1)'(cap2_bits_reserve_r);
+      cap3_bins_triple_r <= (CAP_LG_W + 2)'(cap2_bins_reserve_r) * (CAP_LG_W + 2)'(3);
+      cap3_bins_frame_r  <= CAP_SUM_W'(i_jobs[cap_job_r[1]].frame_mbs) * CAP_SUM_W'(288);
+    end
+  end
+
+  // c4: 3 * (T + LB) + 15 and E + 3 * LG - 288 * N
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[2]) begin
+      cap4_bytes_r <= cap3_bytes_r;
+      cap4_bits_scaled_r <= CAP_SUM_W'(cap3_tail_sum_r) * CAP_SUM_W'(3) + CAP_SUM_W'(15);
+      cap4_bins_excess_r <= CAP_WIDE_W'(cap3_excess_r) + $signed(
+          CAP_WIDE_W'(cap3_bins_triple_r)
+      ) - $signed(
+          CAP_WIDE_W'(cap3_bins_frame_r)
+      );
+    end
+  end
+
+  // c5: BX and BG without their slice terms, BX = bound_bits + 22 * Q, BG = bound_bins + 4 * Q
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[3]) begin
+      cap5_bound_bits_r <= CAP_SUM_W'(cap4_bytes_r) + (cap4_bits_scaled_r >> 4) + CAP_SUM_W'(2);
+      cap5_bound_bins_r <= $signed(
+          CAP_WIDE_W'(cap4_bytes_r)
+      ) + $signed(
+          CAP_WIDE_W'(4)
+      ) + (cap4_bins_excess_r >>> 5);
+    end
+  end
+
+  // c6: room left under the cap for the slice terms
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[4]) begin
+      cap6_margin_bits_r <= $signed(
+          CAP_WIDE_W'(i_jobs[cap_job_r[4]].byte_cap)
+      ) - $signed(
+          CAP_WIDE_W'(cap5_bound_bits_r)
+      );
+      cap6_margin_bins_r <= $signed(CAP_WIDE_W'(i_jobs[cap_job_r[4]].byte_cap)) - cap5_bound_bins_r;
+    end
+  end
+
+  // c7: the most slices each margin allows, floor(margin / 22) and floor(margin / 4), which
+  // saturate above any slice count
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[5]) begin
+      logic [2*CAP_RECIP_IN_W-1:0] scaled;
+      scaled = (2 * CAP_RECIP_IN_W)'(cap6_margin_bits_r[CAP_RECIP_IN_W:1])
+          * (2 * CAP_RECIP_IN_W)'(CAP_RECIP);
+      cap7_negative_r <= cap6_margin_bits_r[CAP_WIDE_W-1] || cap6_margin_bins_r[CAP_WIDE_W-1];
+      if (cap6_margin_bits_r[CAP_WIDE_W-1:CAP_RECIP_IN_W+1] != '0) begin
+        cap7_slices_bits_r <= '1;
+      end else begin
+        cap7_slices_bits_r <= CAP_QUOT_W'(scaled >> CAP_RECIP_SHIFT);
+      end
+      if (cap6_margin_bins_r[CAP_WIDE_W-1:CAP_QUOT_W+2] != '0) begin
+        cap7_slices_bins_r <= '1;
+      end else begin
+        cap7_slices_bins_r <= cap6_margin_bins_r[CAP_QUOT_W+1:2];
+      end
+    end
+  end
+
+  // c8: Q > q holds exactly when N > S * (slices started through j + q)
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[6]) begin
+      logic [CAP_QUOT_W:0] total;
+      total = (CAP_QUOT_W + 1)'(cap_started_r[6])
+          + (CAP_QUOT_W + 1)'((cap7_slices_bits_r < cap7_slices_bins_r) ? cap7_slices_bits_r
+                                                                       : cap7_slices_bins_r);
+      cap8_negative_r <= cap7_negative_r;
+      cap8_slices_r   <= (total[CAP_QUOT_W:MB_ADDR_W] != '0) ? '1 : MB_ADDR_W'(total);
+    end
+  end
+
+  // c9: the multiply has the cycle to itself
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r[7]) begin
+      cap9_negative_r <= cap8_negative_r;
+      cap9_product_r  <= CAP_PRODUCT_W'(cap8_slices_r)
+          * CAP_PRODUCT_W'(i_jobs[cap_job_r[7]].slice_mbs);
+    end
+  end
+
+  assign flag_push = cap_valid_r[CAP_STAGES-1];
+  assign flag_new = '{
+          job: cap_job_r[CAP_STAGES-1],
+          mb_addr: cap_mb_r[CAP_STAGES-1],
+          reduce:
+          cap9_negative_r
+          || (
+          CAP_PRODUCT_W'(i_jobs[cap_job_r[CAP_STAGES-1]].frame_mbs) > cap9_product_r
+          )
+      };
+
+  alr_fifo #(
+      .WIDTH($bits(cap_flag_t)),
+      .DEPTH(CAP_DEPTH)
+  ) u_flags (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(flag_push),
+      .o_ready(flag_room),
+      .i_data (flag_new),
+      .o_valid(flag_valid),
+      .i_ready(flag_pop),
+      .o_data (flag_head),
+      .o_count(flag_count)
+  );
+
+  // a flag is stale once its macroblock has been decided without it, which happens after a
+  // reduction, when the flags already taken are no longer needed
+  assign flag_stale = flag_valid && ((flag_head.job != decided_job_r)
+      || (flag_head.mb_addr < decided_next_r));
+  assign flag_match = flag_valid && (flag_head.job == two_mb_r.pos.job)
+      && (flag_head.mb_addr == two_mb_r.pos.mb_addr);
+  assign flag_pop = flag_stale || (two_advance && flag_match);
+
+  // decision and stickiness
+  assign two_capped = (i_jobs[two_mb_r.pos.job].byte_cap != '0);
+  assign two_lagged = (two_mb_r.pos.mb_addr >= MB_ADDR_W'(CAP_LAG));
+  assign two_sticky = reached_r[two_mb_r.pos.job];
+  assign two_cap_ready = !two_capped || !two_lagged || two_sticky || flag_match;
+  assign two_reduced = two_capped && two_lagged && (two_sticky || (flag_match && flag_head.reduce));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      decided_job_r  <= '0;
+      decided_next_r <= '0;
+      reached_r      <= '0;
+    end else if (two_advance) begin
+      decided_job_r  <= two_mb_r.pos.job;
+      decided_next_r <= two_mb_r.pos.mb_addr + 1'b1;
+      if (two_mb_r.pos.mb_addr == '0) begin
+        reached_r[two_mb_r.pos.job] <= 1'b0;
+      end else if (two_reduced) begin
+        reached_r[two_mb_r.pos.job] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_cap_reached = reached_r;
+  assign unused_cap = ^flag_count;
 
   assign o_idle = !one_valid_r && !two_valid_r && (count == '0) && !sums_push_r
-      && (sums_count == '0) && (stage_valid_r == '0);
+      && (sums_count == '0) && (stage_valid_r == '0) && (cap_valid_r == '0) && !flag_valid;
 
-  // the clock stops while a macroblock waits for a row count or for both loops
+  // the clock stops while a macroblock waits for a row count, a stream count or both loops
   assign o_busy = (i_mb_valid && o_mb_ready) || one_advance || two_advance || fd_fire
-      || chroma_fire || i_bits_valid || sums_push_r || issue || (stage_valid_r != '0);
+      || chroma_fire || i_bits_valid || sums_push_r || issue || (stage_valid_r != '0)
+      || (i_cap_valid && o_cap_ready) || (cap_valid_r != '0) || flag_pop;
 
 `ifndef SYNTHESIS
+  // a macroblock held back only by its count, observed by the testbenches
+  logic cap_wait;
+  assign cap_wait = two_valid_r && two_row_ready && push_ready && !two_cap_ready;
+
+  c_cap_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) cap_wait);
+
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_mb_valid && !o_mb_ready |=> i_mb_valid && $stable(
@@ -500,19 +834,56 @@ module alr_rc
 
   a_qp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    head_valid |-> (o_mb.qp <= QP_W'(QP_MAX)) && !o_mb.reduced)
+    head_valid |-> (o_mb.qp <= QP_W'(QP_MAX)) && (!o_mb.reduced || (o_mb.qp == QP_W'(QP_MAX))))
   else $error("qp out of range");
 
   a_fixed_qp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    head_valid && !i_jobs[o_mb.cd.pos.job].rc_enable |-> o_mb.qp == i_jobs[o_mb.cd.pos.job].qp)
+    head_valid && !o_mb.reduced && !i_jobs[o_mb.cd.pos.job].rc_enable
+    |-> o_mb.qp == i_jobs[o_mb.cd.pos.job].qp)
   else $error("fixed qp changed");
 
   a_target_qp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    head_valid && i_jobs[o_mb.cd.pos.job].rc_enable |->
+    head_valid && !o_mb.reduced && i_jobs[o_mb.cd.pos.job].rc_enable |->
       (o_mb.qp >= i_jobs[o_mb.cd.pos.job].qp_min) && (o_mb.qp <= i_jobs[o_mb.cd.pos.job].qp_max))
   else $error("qp outside the job's bounds");
+
+  a_reduced_capped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    head_valid && o_mb.reduced |-> (i_jobs[o_mb.cd.pos.job].byte_cap != '0)
+      && (o_mb.cd.pos.mb_addr >= MB_ADDR_W'(CAP_LAG)))
+  else $error("macroblock reduced in an uncapped job or before the count lag");
+
+  a_reduced_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    two_advance && two_sticky && two_capped && two_lagged |-> two_reduced)
+  else $error("macroblock coded in full after a reduction");
+
+  a_count_never_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_cap_valid |-> o_cap_ready)
+  else $error("stream count refused");
+
+  a_flag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) flag_push |-> flag_room)
+  else $error("cap decision queue overflow");
+
+  a_flag_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    two_valid_r && two_capped && two_lagged && !two_sticky && flag_valid && !flag_stale
+    |-> (flag_head.job == two_mb_r.pos.job) && (flag_head.mb_addr >= two_mb_r.pos.mb_addr))
+  else
+    $error(
+        "cap decision for macroblock %0d offered to macroblock %0d",
+        flag_head.mb_addr,
+        two_mb_r.pos.mb_addr
+    );
+
+  a_count_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    count_take && (i_cap.mb_addr != '0) |-> cap_job_r[0] == i_cap.job
+      && cap_mb_r[0] + 1'b1 == count_mb)
+  else $error("stream count of macroblock %0d out of order", i_cap.mb_addr);
 
   a_sums_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) sums_push_r |-> sums_ready)
