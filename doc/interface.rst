@@ -83,9 +83,10 @@ Register port
 
 The register port is an APB4 completer with 32-bit data and a 12-bit byte address. Every
 transfer has a setup phase and at least one access phase. ``o_pready`` is high in the first
-access cycle of every transfer except a write to JOB_PUSH, which has exactly one wait state
-while the job is checked and its macroblock and slice counts are computed. The port therefore
-completes one transfer every two cycles, and a push takes three.
+access cycle of every transfer except a write to JOB_PUSH, which has exactly seven wait states
+while the job is checked, its macroblock and slice counts are computed and its byte cap is
+compared with the floor. The port therefore completes one transfer every two cycles, and a
+push takes nine.
 
 A read returns the register contents of the cycle in which ``o_pready`` is high. A write takes
 effect at the clock edge that ends that cycle, so a read that follows a write returns the new
@@ -308,12 +309,11 @@ The push is refused with ERROR.PUSH_INVALID when any of these holds:
 * CHROMA_QP_OFFSET is below -12 or above 12,
 * QP is above 51,
 * RC_ENABLE is 1 and QP_MAX is above 51 or QP_MIN is above QP_MAX,
-* BYTE_CAP is not 0,
+* BYTE_CAP is not 0 and below the job's floor (see `Byte cap floor`_),
 * the job has more slices than LEVEL_IDC allows (see `Slices per picture`_),
 * an abort is in progress.
 
-A nonzero BYTE_CAP is refused because the byte cap, and the floor that a push must check for
-it, are not yet built. A push while four jobs are allocated is refused with ERROR.PUSH_FULL.
+A push while four jobs are allocated is refused with ERROR.PUSH_FULL.
 
 Slices per picture
 ~~~~~~~~~~~~~~~~~~
@@ -368,6 +368,31 @@ Entry field      Value
 Jobs start in push order. A job stays allocated until the host releases its report with
 REPORT_POP, so at most four reports can wait and a push never overwrites a report that has
 not been read. Frames follow each other through the pipeline without draining it.
+
+Byte cap floor
+~~~~~~~~~~~~~~
+
+A nonzero BYTE_CAP must be at least the push floor of the encoding rules (Byte cap, Push
+floor), which depends only on the job's macroblock count ``frame_mbs`` and its slice count
+``ceil(frame_mbs / SLICE_MBS)``. A cap equal to the floor is accepted. The floor bounds the
+frame when its first ``min(16, frame_mbs)`` macroblocks are coded in full and every later one
+is reduced. Some values:
+
+============ =========== ========== ===========
+Frame        frame_mbs   SLICE_MBS  Floor
+============ =========== ========== ===========
+16x16        1           1          967
+64x64        16          16         14,332
+1920x1080    8,160       120        108,950
+1920x1080    8,160       1          286,974
+7680x4320    129,600     480        1,570,674
+7680x4320    129,600     1          4,415,934
+============ =========== ========== ===========
+
+The check takes one step per wait state and does not divide by SLICE_MBS. For each of the two
+bounds of the floor it takes the margin that BYTE_CAP leaves above the terms that do not depend
+on the slice count, and refuses the job when a margin is negative or when ``frame_mbs`` exceeds
+SLICE_MBS times the number of slices that the margin pays for.
 
 Frame reports
 -------------
@@ -594,6 +619,6 @@ resource in the same cycle. Where the order is free the table says so.
      - Refused with ``o_pslverr``. The ring registers, the read pointer and the writer are
        unchanged.
    * - Register transfer in the first cycle after reset
-     - Accepted normally, with zero wait states (one for a push).
+     - Accepted normally, with zero wait states (seven for a push).
    * - Reset during a transfer
      - The transfer is abandoned and ``o_pready`` is low while ``i_rst_n`` is low.

@@ -51,93 +51,129 @@ module alr_regs
   localparam int unsigned MB_SHIFT = 4;
   localparam logic [DIM_W:0] MB_ROUND = (DIM_W + 1)'((1 << MB_SHIFT) - 1);
 
+  // byte cap floor
+  localparam int unsigned LAG_W = $clog2(CAP_LAG + 1);
+  localparam int unsigned RESERVE_BITS_W = 24;
+  localparam int unsigned RESERVE_BINS_W = 21;
+  localparam int unsigned FLOOR_W = 34;
+  localparam int unsigned FLOOR_QUOT_W = 18;
+  localparam int unsigned RECIP_IN_W = 21;
+  localparam int unsigned RECIP_SHIFT = 24;
+  localparam int unsigned FLOOR_PROD_W = 2 * SLICE_MBS_W;
+
+  // bytes per slice in BX, header and rounding, divided in two halves so that 2^24 / 11
+  // rounded up divides exactly every dividend below 2^21
+  localparam int unsigned SLICE_BYTES = CAP_HEADER_BYTES + 2;
+  localparam int unsigned HALF_SLICE = SLICE_BYTES / 2;
+  localparam logic [RECIP_IN_W-1:0] RECIP_HALF_SLICE = RECIP_IN_W'(
+      ((1 << RECIP_SHIFT) + HALF_SLICE - 1) / HALF_SLICE);
+
   // apb transfer
-  logic                            setup;
-  logic                            first_wait;
-  logic                            complete;
-  reg_sel_e                        sel_nxt;
-  reg_sel_e                        sel_r;
-  logic                            write_r;
-  logic                            strobe_full_r;
-  logic                            value_ok_nxt;
-  logic                            value_ok_r;
-  logic                            pready_nxt;
-  logic                            pready_r;
-  logic                            refused;
-  logic                            write_ok;
-  logic          [ APB_DATA_W-1:0] read_data;
+  logic                               setup;
+  logic                               wait_state;
+  logic          [    PUSH_WAITS-1:0] push_step_r;
+  logic                               complete;
+  reg_sel_e                           sel_nxt;
+  reg_sel_e                           sel_r;
+  logic                               write_r;
+  logic                               strobe_full_r;
+  logic                               value_ok_nxt;
+  logic                               value_ok_r;
+  logic                               pready_nxt;
+  logic                               pready_r;
+  logic                               refused;
+  logic                               write_ok;
+  logic          [    APB_DATA_W-1:0] read_data;
 
   // registers
-  logic          [ UNIT_COUNT-1:0] clk_force_r;
-  logic          [      IRQ_W-1:0] irq_status_r;
-  logic          [      IRQ_W-1:0] irq_enable_r;
-  logic          [      IRQ_W-1:0] irq_set;
-  logic          [      IRQ_W-1:0] irq_clear;
-  logic                            irq_r;
-  logic          [    ERROR_W-1:0] error_r;
-  logic          [    ERROR_W-1:0] error_set;
-  logic          [    ERROR_W-1:0] error_clear;
-  logic          [            7:0] level_idc_r;
-  logic          [     ADDR_W-1:0] ring_base_r;
-  logic          [           31:0] ring_size_r;
-  logic          [           31:0] ring_rdptr_r;
-  logic                            ring_restart_r;
-  logic                            ring_config;
+  logic          [    UNIT_COUNT-1:0] clk_force_r;
+  logic          [         IRQ_W-1:0] irq_status_r;
+  logic          [         IRQ_W-1:0] irq_enable_r;
+  logic          [         IRQ_W-1:0] irq_set;
+  logic          [         IRQ_W-1:0] irq_clear;
+  logic                               irq_r;
+  logic          [       ERROR_W-1:0] error_r;
+  logic          [       ERROR_W-1:0] error_set;
+  logic          [       ERROR_W-1:0] error_clear;
+  logic          [               7:0] level_idc_r;
+  logic          [        ADDR_W-1:0] ring_base_r;
+  logic          [              31:0] ring_size_r;
+  logic          [              31:0] ring_rdptr_r;
+  logic                               ring_restart_r;
+  logic                               ring_config;
 
   // shadow job
-  logic          [     ADDR_W-1:0] luma_addr_r;
-  logic          [     ADDR_W-1:0] chroma_addr_r;
-  logic          [   STRIDE_W-1:0] luma_stride_r;
-  logic          [   STRIDE_W-1:0] chroma_stride_r;
-  size_reg_t                       size_r;
-  logic          [SLICE_MBS_W-1:0] slice_mbs_r;
-  qp_reg_t                         qp_r;
-  logic          [           31:0] target_bits_r;
-  logic          [           31:0] byte_cap_r;
-  options_reg_t                    options_r;
+  logic          [        ADDR_W-1:0] luma_addr_r;
+  logic          [        ADDR_W-1:0] chroma_addr_r;
+  logic          [      STRIDE_W-1:0] luma_stride_r;
+  logic          [      STRIDE_W-1:0] chroma_stride_r;
+  size_reg_t                          size_r;
+  logic          [   SLICE_MBS_W-1:0] slice_mbs_r;
+  qp_reg_t                            qp_r;
+  logic          [              31:0] target_bits_r;
+  logic          [              31:0] byte_cap_r;
+  options_reg_t                       options_r;
 
   // push and pop
-  logic                            job_bad;
-  logic                            job_bad_r;
-  logic          [        DIM_W:0] width_round;
-  logic          [        DIM_W:0] height_round;
-  logic          [     MB_X_W-1:0] width_mbs_r;
-  logic          [     MB_Y_W-1:0] height_mbs_r;
-  logic          [  PRODUCT_W-1:0] frame_mbs_r;
+  logic                               job_bad;
+  logic                               job_bad_r;
+  logic          [           DIM_W:0] width_round;
+  logic          [           DIM_W:0] height_round;
+  logic          [        MB_X_W-1:0] width_mbs_r;
+  logic          [        MB_Y_W-1:0] height_mbs_r;
+  logic          [     PRODUCT_W-1:0] frame_mbs_r;
 
   // slice count check
-  logic          [     MB_X_W-1:0] size_width_mbs_r;
-  logic          [     MB_Y_W-1:0] size_height_mbs_r;
-  logic          [  PRODUCT_W-1:0] size_mbs_r;
-  slice_limit_t                    slice_limit_r;
-  logic          [ QUOTIENT_W-1:0] quotient_r;
-  logic          [ CAP_PROD_W-1:0] rate_slices_r;
-  logic          [QUOT_PROD_W-1:0] quotient_slices_r;
-  logic                            rate_ok_r;
-  logic                            slices_bad;
-  logic                            idr_pic_id_r;
-  logic                            push_attempt;
-  logic                            push_invalid;
-  logic                            push_full;
-  logic                            push_commit;
-  logic                            pop_attempt;
-  logic                            pop_commit;
-  logic                            abort_request;
-  job_t                            push_job;
+  logic          [        MB_X_W-1:0] size_width_mbs_r;
+  logic          [        MB_Y_W-1:0] size_height_mbs_r;
+  logic          [     PRODUCT_W-1:0] size_mbs_r;
+  slice_limit_t                       slice_limit_r;
+  logic          [    QUOTIENT_W-1:0] quotient_r;
+  logic          [    CAP_PROD_W-1:0] rate_slices_r;
+  logic          [   QUOT_PROD_W-1:0] quotient_slices_r;
+  logic                               rate_ok_r;
+  logic                               slices_bad;
+
+  // byte cap floor
+  logic          [         LAG_W-1:0] floor_lag_r;
+  logic          [   SLICE_MBS_W-1:0] floor_rest_r;
+  logic          [RESERVE_BITS_W-1:0] floor_bits_reserve_r;
+  logic          [RESERVE_BINS_W-1:0] floor_bins_reserve_r;
+  logic          [       FLOOR_W-1:0] floor_bits_scaled_r;
+  logic signed   [       FLOOR_W-1:0] floor_bins_excess_r;
+  logic          [       FLOOR_W-1:0] floor_bound_bits_r;
+  logic signed   [       FLOOR_W-1:0] floor_bound_bins_r;
+  logic signed   [       FLOOR_W-1:0] floor_margin_bits_r;
+  logic signed   [       FLOOR_W-1:0] floor_margin_bins_r;
+  logic                               floor_negative_r;
+  logic          [  FLOOR_QUOT_W-1:0] floor_slices_bits_r;
+  logic          [  FLOOR_QUOT_W-1:0] floor_slices_bins_r;
+  logic          [   SLICE_MBS_W-1:0] floor_slices_r;
+  logic          [  FLOOR_PROD_W-1:0] floor_product_r;
+  logic                               floor_bad;
+  logic                               idr_pic_id_r;
+  logic                               push_attempt;
+  logic                               push_invalid;
+  logic                               push_full;
+  logic                               push_commit;
+  logic                               pop_attempt;
+  logic                               pop_commit;
+  logic                               abort_request;
+  job_t                               push_job;
 
   // queue view
-  logic          [    COUNT_W-1:0] queue_count;
-  logic          [    COUNT_W-1:0] queue_active;
-  logic          [    COUNT_W-1:0] queue_reports;
-  logic                            queue_pending;
-  logic                            head_valid;
-  frame_report_t                   head;
-  logic                            report_event;
-  logic                            abort_done;
-  logic                            flush;
-  status_reg_t                     status;
-  report_info_t                    report_info;
-  logic                            unused;
+  logic          [       COUNT_W-1:0] queue_count;
+  logic          [       COUNT_W-1:0] queue_active;
+  logic          [       COUNT_W-1:0] queue_reports;
+  logic                               queue_pending;
+  logic                               head_valid;
+  frame_report_t                      head;
+  logic                               report_event;
+  logic                               abort_done;
+  logic                               flush;
+  status_reg_t                        status;
+  report_info_t                       report_info;
+  logic                               unused;
 
   function automatic reg_sel_e decode(input logic [APB_ADDR_W-1:0] addr);
     case (addr)
@@ -176,7 +212,7 @@ module alr_regs
   // the register is decoded and the written value checked one cycle early to keep every
   // apb input off the paths to the apb outputs
   assign setup      = i_psel && !i_penable;
-  assign first_wait = i_psel && i_penable && !pready_r;
+  assign wait_state = i_psel && i_penable && !pready_r;
   assign sel_nxt    = decode(i_paddr);
 
   always_comb begin
@@ -194,8 +230,17 @@ module alr_regs
     pready_nxt = 1'b0;
     if (setup) begin
       pready_nxt = !(i_pwrite && (sel_nxt == SEL_JOB_PUSH));
-    end else if (first_wait) begin
-      pready_nxt = 1'b1;
+    end else if (wait_state) begin
+      pready_nxt = push_step_r[PUSH_WAITS-1];
+    end
+  end
+
+  // one bit per wait state of a push, each loading one step of the checks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_step_r <= '0;
+    end else begin
+      push_step_r <= {push_step_r[PUSH_WAITS-2:0], setup && i_pwrite && (sel_nxt == SEL_JOB_PUSH)};
     end
   end
 
@@ -262,10 +307,6 @@ module alr_regs
       job_bad = 1'b1;
     end
 
-    // a nonzero byte cap is refused until rate control can honour it
-    if (byte_cap_r != '0) begin
-      job_bad = 1'b1;
-    end
   end
 
   assign width_round  = {1'b0, size_r.width} + MB_ROUND;
@@ -289,7 +330,7 @@ module alr_regs
           >> SLICE_RECIP_SHIFT);
       rate_slices_r <= CAP_PROD_W'(slice_limit_r.rate_cap) * CAP_PROD_W'(slice_mbs_r);
     end
-    if (first_wait && (sel_r == SEL_JOB_PUSH)) begin
+    if (push_step_r[0]) begin
       quotient_slices_r <= QUOT_PROD_W'(quotient_r) * QUOT_PROD_W'(slice_mbs_r);
       rate_ok_r         <= CAP_PROD_W'(size_mbs_r) <= rate_slices_r;
     end
@@ -307,10 +348,77 @@ module alr_regs
       width_mbs_r  <= MB_X_W'(width_round >> MB_SHIFT);
       height_mbs_r <= MB_Y_W'(height_round >> MB_SHIFT);
     end
-    if (first_wait && (sel_r == SEL_JOB_PUSH)) begin
+    if (push_step_r[0]) begin
       frame_mbs_r <= PRODUCT_W'(width_mbs_r) * PRODUCT_W'(height_mbs_r);
     end
   end
+
+  // byte cap floor, max(BX, BG) with A = PS, T = 0, E = 0, Q = ceil(N / S) and the lag cut to
+  // N, tested one step per wait state without dividing by S: C < floor exactly when a margin
+  // is negative or N > S * floor(margin / bytes per slice)
+  always_ff @(posedge i_clk) begin
+    if (setup && i_pwrite && (sel_nxt == SEL_JOB_PUSH)) begin
+      if (size_mbs_r < PRODUCT_W'(CAP_LAG)) begin
+        floor_lag_r  <= LAG_W'(size_mbs_r);
+        floor_rest_r <= '0;
+      end else begin
+        floor_lag_r  <= LAG_W'(CAP_LAG);
+        floor_rest_r <= SLICE_MBS_W'(size_mbs_r - PRODUCT_W'(CAP_LAG));
+      end
+    end
+    if (push_step_r[0]) begin
+      floor_bits_reserve_r <= RESERVE_BITS_W'(floor_lag_r) * RESERVE_BITS_W'(CAP_FULL_BITS)
+          + RESERVE_BITS_W'(floor_rest_r) * RESERVE_BITS_W'(CAP_REDUCED_BITS)
+          + RESERVE_BITS_W'(CAP_QP_BITS);
+      floor_bins_reserve_r <= RESERVE_BINS_W'(floor_lag_r) * RESERVE_BINS_W'(CAP_FULL_BINS)
+          + RESERVE_BINS_W'(floor_rest_r) * RESERVE_BINS_W'(CAP_REDUCED_BINS)
+          + RESERVE_BINS_W'(CAP_QP_BINS);
+    end
+    if (push_step_r[1]) begin
+      floor_bits_scaled_r <= FLOOR_W'(floor_bits_reserve_r) * FLOOR_W'(3) + FLOOR_W'(15);
+      floor_bins_excess_r <= $signed(
+          FLOOR_W'(floor_bins_reserve_r) * FLOOR_W'(3)
+      ) - $signed(
+          FLOOR_W'(size_mbs_r) * FLOOR_W'(288)
+      );
+    end
+    if (push_step_r[2]) begin
+      floor_bound_bits_r <= FLOOR_W'(CAP_PARAM_BYTES + 2) + (floor_bits_scaled_r >> 4);
+      floor_bound_bins_r <= $signed(FLOOR_W'(CAP_PARAM_BYTES + 4)) + (floor_bins_excess_r >>> 5);
+    end
+    if (push_step_r[3]) begin
+      floor_margin_bits_r <= $signed(FLOOR_W'(byte_cap_r)) - $signed(floor_bound_bits_r);
+      floor_margin_bins_r <= $signed(FLOOR_W'(byte_cap_r)) - floor_bound_bins_r;
+    end
+    if (push_step_r[4]) begin
+      logic [2*RECIP_IN_W-1:0] scaled;
+      scaled = (2 * RECIP_IN_W)'(floor_margin_bits_r[RECIP_IN_W:1])
+          * (2 * RECIP_IN_W)'(RECIP_HALF_SLICE);
+      floor_negative_r <= floor_margin_bits_r[FLOOR_W-1] || floor_margin_bins_r[FLOOR_W-1];
+      if (floor_margin_bits_r[FLOOR_W-1:RECIP_IN_W+1] != '0) begin
+        floor_slices_bits_r <= '1;
+      end else begin
+        floor_slices_bits_r <= FLOOR_QUOT_W'(scaled >> RECIP_SHIFT);
+      end
+      if (floor_margin_bins_r[FLOOR_W-1:FLOOR_QUOT_W+2] != '0) begin
+        floor_slices_bins_r <= '1;
+      end else begin
+        floor_slices_bins_r <= floor_margin_bins_r[FLOOR_QUOT_W+1:2];
+      end
+    end
+    if (push_step_r[5]) begin
+      logic [FLOOR_QUOT_W-1:0] slices;
+      slices = (floor_slices_bits_r < floor_slices_bins_r) ? floor_slices_bits_r
+                                                           : floor_slices_bins_r;
+      floor_slices_r <= (slices[FLOOR_QUOT_W-1:SLICE_MBS_W] != '0) ? '1 : SLICE_MBS_W'(slices);
+    end
+    if (push_step_r[6]) begin
+      floor_product_r <= FLOOR_PROD_W'(floor_slices_r) * FLOOR_PROD_W'(slice_mbs_r);
+    end
+  end
+
+  assign floor_bad = (byte_cap_r != '0)
+      && (floor_negative_r || (FLOOR_PROD_W'(size_mbs_r) > floor_product_r));
 
   always_comb begin
     push_job                  = '0;
@@ -339,7 +447,7 @@ module alr_regs
 
   // access phase
   assign complete     = i_psel && i_penable && pready_r;
-  assign push_invalid = job_bad_r || slices_bad || flush;
+  assign push_invalid = job_bad_r || slices_bad || floor_bad || flush;
   assign push_full    = (32'(queue_count) == JOB_SLOTS);
   assign ring_config  = (queue_count != '0) || flush;
 
@@ -608,9 +716,16 @@ module alr_regs
     i_psel && i_penable && !(write_r && (sel_r == SEL_JOB_PUSH)) |-> o_pready)
   else $error("wait state on a transfer other than a push");
 
-  a_push_one_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_wait |=> o_pready)
-  else $error("push held more than one wait state");
+  a_push_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_state |-> (push_step_r != '0) && $onehot(
+      push_step_r
+  ))
+  else $error("push wait state out of step");
+
+  a_push_wait_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_step_r[PUSH_WAITS-1] |=> o_pready)
+  else $error("push held more than %0d wait states", PUSH_WAITS);
 
   a_irq_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 o_irq == $past(
@@ -628,7 +743,7 @@ module alr_regs
   else $error("ring read pointer %0d beyond ring size %0d", ring_rdptr_r, ring_size_r);
 
   a_push_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_commit |-> !job_bad_r && !slices_bad && !flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_commit |-> !job_bad_r && !slices_bad && !floor_bad && !flush)
   else $error("invalid job queued");
 `endif
 

@@ -2,11 +2,13 @@ module tb_regs;
 
   import alr_pkg::*;
   import alr_apb_driver_pkg::*;
+  import tb_regs_cap_pkg::*;
 
   parameter int unsigned MAX_WIDTH = 7680;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_OPS = 3000;
+  localparam int unsigned PUSH_WAIT_STATES = 7;
 
   // register map, typed from doc/interface.rst
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -314,7 +316,7 @@ module tb_regs;
            expect_error
            ));
     end
-    if (result.waits != ((addr == ADDR_JOB_PUSH) ? 1 : 0)) begin
+    if (result.waits != ((addr == ADDR_JOB_PUSH) ? PUSH_WAIT_STATES : 0)) begin
       fail($sformatf("write 0x%03h took %0d wait states", addr, result.waits));
     end
   endtask
@@ -365,6 +367,10 @@ module tb_regs;
     logic [31:0] byte_cap;
     logic [31:0] options;
   } job_regs_t;
+
+  function automatic longint job_mbs(job_regs_t job);
+    return longint'((job.width + 15) / 16) * longint'((job.height + 15) / 16);
+  endfunction
 
   function automatic job_regs_t baseline_job();
     return
@@ -767,8 +773,8 @@ module tb_regs;
           what         = "byte cap 1";
         end
         23: begin
-          job.byte_cap = 32'h8000_0000;
-          what         = "byte cap 2^31";
+          job.byte_cap = 32'(cap_floor(job_mbs(job), longint'(job.slice_mbs)) - 1);
+          what         = "byte cap one below the floor";
         end
         24: begin
           job.width       = 1920;
@@ -810,7 +816,7 @@ module tb_regs;
 
     // values at the limits are accepted
     accepted = 0;
-    for (int rule = 0; rule < 12; rule++) begin
+    for (int rule = 0; rule < 14; rule++) begin
       string what;
       if (accepted % 4 == 0) begin
         reset_dut();
@@ -872,6 +878,14 @@ module tb_regs;
           job.options     = 32'h0007_0001;
           job.target_bits = '1;
           what            = "options";
+        end
+        12: begin
+          job.byte_cap = 32'(cap_floor(job_mbs(job), longint'(job.slice_mbs)));
+          what         = "byte cap at the floor";
+        end
+        13: begin
+          job.byte_cap = '1;
+          what         = "byte cap 2^32 - 1";
         end
         default: ;
       endcase
@@ -935,6 +949,68 @@ module tb_regs;
       push(cases[index].refused);
       expect_reg(ADDR_ERROR, cases[index].refused ? 32'h1 : 32'h0, {cases[index].what, ": error"});
       expect_field(ADDR_STATUS, 0, 3, cases[index].refused ? 0 : 1, {cases[index].what, ": queue"});
+    end
+  endtask
+
+  typedef struct {
+    int width;
+    int height;
+    int slice_mbs;
+  } floor_case_t;
+
+  // pushes at the floor and one byte below it, for frames shorter and longer than the lag
+  task automatic test_cap_floor();
+    floor_case_t cases[$];
+    job_regs_t   job;
+
+    $display("step: byte cap floor");
+    cases = '{
+        '{16, 16, 1},
+        '{16, 16, 7},
+        '{64, 32, 1},
+        '{240, 16, 3},
+        '{256, 16, 16},
+        '{272, 16, 1},
+        '{272, 16, 17},
+        '{288, 32, 5},
+        '{640, 480, 1},
+        '{640, 480, 40},
+        '{640, 480, 1200},
+        '{1920, 1080, 1},
+        '{1920, 1080, 120},
+        '{1920, 1080, 8159},
+        '{1920, 1080, 100000}
+    };
+    if (MAX_WIDTH >= 7680) begin
+      cases.push_back('{7680, 4320, 1});
+      cases.push_back('{7680, 4320, 480});
+      cases.push_back('{7680, 4320, 129600});
+    end
+    reset_dut();
+    write_reg(ADDR_LEVEL_IDC, 0);
+    foreach (cases[index]) begin
+      longint floor;
+      string  what;
+      job = baseline_job();
+      job.width = cases[index].width;
+      job.height = cases[index].height;
+      job.luma_stride = (cases[index].width + 15) / 16 * 16;
+      job.chroma_stride = job.luma_stride;
+      job.slice_mbs = cases[index].slice_mbs;
+      floor = cap_floor(job_mbs(job), longint'(job.slice_mbs));
+      what = $sformatf("%0dx%0d, slices of %0d, floor %0d", job.width, job.height, job.slice_mbs,
+                       floor);
+      job.byte_cap = 32'(floor - 1);
+      write_job(job);
+      push(1);
+      expect_reg(ADDR_ERROR, 32'h1, {what, ", one below: error"});
+      clear_sticky();
+      write_reg(ADDR_BYTE_CAP, 32'(floor));
+      push();
+      expect_reg(ADDR_ERROR, 32'h0, {what, ", at the floor: error"});
+      expect_field(ADDR_STATUS, 0, 3, 1, {what, ": queue"});
+      reset_dut();
+      write_reg(ADDR_LEVEL_IDC, 0);
     end
   endtask
 
@@ -1362,7 +1438,7 @@ module tb_regs;
     // error in the completing cycle, the push goes first
     fork
       push(0);
-      pulse_errors(1, 0, 2);
+      pulse_errors(1, 0, 1 + PUSH_WAIT_STATES);
     join
     wait_abort_end();
     expect_reg(ADDR_ERROR, 32'h04, "push completed before the abort");
@@ -1372,10 +1448,10 @@ module tb_regs;
     pop();
     clear_sticky();
 
-    // error in the wait state, the push meets the abort and is refused
+    // error in the last wait state, the push meets the abort and is refused
     fork
       push(1);
-      pulse_errors(1, 0, 1);
+      pulse_errors(1, 0, PUSH_WAIT_STATES);
     join
     wait_abort_end();
     expect_reg(ADDR_ERROR, 32'h05, "push refused by the abort");
@@ -1462,6 +1538,10 @@ module tb_regs;
       5: job.qp = 32'h34;
       6: job.byte_cap = $urandom_range(1, 1000);
       7: job.options = 32'h13 << 8;
+      8:
+      job.byte_cap =
+          32'(cap_floor(job_mbs(job), longint'(job.slice_mbs)) - 1 + $urandom_range(0, 2));
+      9: job.byte_cap = $urandom;
       default: ;
     endcase
     return job;
@@ -1600,6 +1680,7 @@ module tb_regs;
       test_ring_registers();
       test_push_checks();
       test_slice_limit();
+      test_cap_floor();
       test_job_entry();
       test_queue_and_reports();
       test_w1c_against_set();

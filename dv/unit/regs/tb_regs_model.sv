@@ -1,5 +1,6 @@
 module tb_regs_model
   import alr_pkg::*;
+  import tb_regs_cap_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH = 7680
 ) (
@@ -32,6 +33,8 @@ module tb_regs_model
     input logic                           ring_restart,
     input logic          [          31:0] ring_wrptr
 );
+
+  localparam int PUSH_WAIT_STATES = 7;
 
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
@@ -197,9 +200,17 @@ module tb_regs_model
     if (chroma_offset() < -12 || chroma_offset() > 12) return 1;
     if (qp[5:0] > 51) return 1;
     if (qp[24] && (qp[21:16] > 51 || qp[13:8] > qp[21:16])) return 1;
-    if (rw[ADDR_BYTE_CAP] != 0) return 1;
+    if (rw[ADDR_BYTE_CAP] != 0 && longint'(rw[ADDR_BYTE_CAP]) < cap_floor(
+            frame_mbs(), longint'(rw[ADDR_SLICE_MBS])
+        )) begin
+      return 1;
+    end
     if (too_many_slices()) return 1;
     return 0;
+  endfunction
+
+  function automatic longint frame_mbs();
+    return longint'((width() + 15) / 16) * longint'((height() + 15) / 16);
   endfunction
 
   // MaxMBPS and SliceRate of the level (Tables A-1 and A-4), 0 where the level sets no limit
@@ -208,18 +219,54 @@ module tb_regs_model
     max_mbps   = 0;
     slice_rate = 0;
     case (level)
-      30: begin max_mbps = 40500; slice_rate = 22; end
-      31: begin max_mbps = 108000; slice_rate = 60; end
-      32: begin max_mbps = 216000; slice_rate = 60; end
-      40: begin max_mbps = 245760; slice_rate = 60; end
-      41: begin max_mbps = 245760; slice_rate = 24; end
-      42: begin max_mbps = 522240; slice_rate = 24; end
-      50: begin max_mbps = 589824; slice_rate = 24; end
-      51: begin max_mbps = 983040; slice_rate = 24; end
-      52: begin max_mbps = 2073600; slice_rate = 24; end
-      60: begin max_mbps = 4177920; slice_rate = 24; end
-      61: begin max_mbps = 8355840; slice_rate = 24; end
-      62: begin max_mbps = 16711680; slice_rate = 24; end
+      30: begin
+        max_mbps   = 40500;
+        slice_rate = 22;
+      end
+      31: begin
+        max_mbps   = 108000;
+        slice_rate = 60;
+      end
+      32: begin
+        max_mbps   = 216000;
+        slice_rate = 60;
+      end
+      40: begin
+        max_mbps   = 245760;
+        slice_rate = 60;
+      end
+      41: begin
+        max_mbps   = 245760;
+        slice_rate = 24;
+      end
+      42: begin
+        max_mbps   = 522240;
+        slice_rate = 24;
+      end
+      50: begin
+        max_mbps   = 589824;
+        slice_rate = 24;
+      end
+      51: begin
+        max_mbps   = 983040;
+        slice_rate = 24;
+      end
+      52: begin
+        max_mbps   = 2073600;
+        slice_rate = 24;
+      end
+      60: begin
+        max_mbps   = 4177920;
+        slice_rate = 24;
+      end
+      61: begin
+        max_mbps   = 8355840;
+        slice_rate = 24;
+      end
+      62: begin
+        max_mbps   = 16711680;
+        slice_rate = 24;
+      end
       default: ;
     endcase
   endfunction
@@ -402,7 +449,7 @@ module tb_regs_model
     end
 
     if (psel && penable) begin
-      expect_ready = !(pwrite && paddr == ADDR_JOB_PUSH && access_cycles == 0);
+      expect_ready = !(pwrite && paddr == ADDR_JOB_PUSH && access_cycles < PUSH_WAIT_STATES);
       if (pready !== expect_ready) begin
         mismatch($sformatf("pready %0b in access cycle %0d of 0x%03h", pready, access_cycles, paddr
                  ));
