@@ -160,6 +160,17 @@ output until the port takes it, and no other block is set up until the last quad
 loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
 block 0 can start after the first commit.
 
+Reduced macroblocks
+~~~~~~~~~~~~~~~~~~~
+
+A macroblock with ``reduced`` set is taken in as Intra 16x16 with mode DC whatever its coarse
+decision: ``alr_fd`` replaces ``i16`` and ``i16_mode`` of the descriptor at its input, so the
+schedule, the Intra 16x16 predictor, the luma record and the bottom-row syntax written to
+``alr_nbr`` (``i8x8`` at 0) all see Intra 16x16 DC, and the candidates of the coarse decision are
+never read. Every transfer of the macroblock to ``alr_rec`` has ``zero`` set, so its levels are
+zero, its reconstruction is the prediction, its nonzero flags are 0 and ``cbp_luma`` is 0. The
+record carries the QP of the descriptor, which is 51.
+
 Reference samples
 -----------------
 

@@ -47,6 +47,9 @@ module alr_fd
 
   localparam int unsigned TAGS = 2 ** TAG_W;
 
+  // a reduced macroblock is Intra 16x16 DC whatever the coarse decision
+  loop_mb_t                                                          coded_mb;
+
   // loaded macroblocks
   logic          [      ENTRIES-1:0]                                 loaded;
   logic          [      ENTRY_W-1:0]                                 head;
@@ -143,6 +146,14 @@ module alr_fd
   logic          [       COST_W-1:0]                                 cost;
   blk_pix_t                                                          quad_src;
 
+  always_comb begin
+    coded_mb = i_mb;
+    if (i_mb.reduced) begin
+      coded_mb.cd.i16      = 1'b1;
+      coded_mb.cd.i16_mode = I16_DC;
+    end
+  end
+
   alr_fd_fetch u_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -150,7 +161,7 @@ module alr_fd
       .i_jobs           (i_jobs),
       .i_mb_valid       (i_mb_valid),
       .o_mb_ready       (o_mb_ready),
-      .i_mb             (i_mb),
+      .i_mb             (coded_mb),
       .o_rb_valid       (o_rb_valid),
       .i_rb_ready       (i_rb_ready),
       .o_rb_addr        (o_rb_addr),

@@ -27,6 +27,9 @@ module tb_loop;
     logic [15:0][15:0][PIX_W-1:0] src;
     int                           levels[256];
     logic [WORD_W-1:0]            bottom;
+    bit                           reduced;
+    bit                           coarse_i16;
+    int                           coarse_mode;
   } mb_t;
 
   typedef struct {
@@ -118,6 +121,7 @@ module tb_loop;
   int                              commit_count;
   int                              infos_seen;
   int                              infos_total;
+  int                              reduced_total;
   int                              costs_checked;
   int                              written_tag;
   int                              commits_seen;
@@ -269,10 +273,19 @@ module tb_loop;
           mb.prev_flag[b]  = 1'(fields[36+b]);
           mb.rem_mode[b]   = fields[40+b];
         end
-        mb.cbp_luma = fields[44];
+        mb.cbp_luma    = fields[44];
+        mb.reduced     = 1'b0;
+        mb.coarse_i16  = mb.i16;
+        mb.coarse_mode = mb.i16_mode;
         for (int b = 0; b < 4; b++) begin
           for (int r = 0; r < 4; r++) mb.cost[b][r] = fields[45+4*b+r];
         end
+      end else if (kind == "R") begin
+        // a reduced macroblock keeps the coarse decision in its descriptor
+        void'($fscanf(fd, "%d", value));
+        mb.coarse_i16 = 1'(value);
+        void'($fscanf(fd, "%d", mb.coarse_mode));
+        mb.reduced = 1'b1;
       end else if (kind == "S") begin
         for (int k = 0; k < 256; k++) begin
           void'($fscanf(fd, "%d", value));
@@ -315,13 +328,14 @@ module tb_loop;
     d.cd.pos.avail_b        = mb.avail[1];
     d.cd.pos.avail_c        = mb.avail[2];
     d.cd.pos.avail_d        = mb.avail[3];
-    d.cd.i16                = mb.i16;
-    d.cd.i16_mode           = 2'(mb.i16_mode);
+    d.cd.i16                = mb.coarse_i16;
+    d.cd.i16_mode           = 2'(mb.coarse_mode);
     for (int b = 0; b < 4; b++) begin
-      d.cd.cand_count[b] = mb.i16 ? 3'd0 : 3'(mb.cand_count[b]);
+      d.cd.cand_count[b] = mb.coarse_i16 ? 3'd0 : 3'(mb.cand_count[b]);
       for (int r = 0; r < 4; r++) d.cd.cand_mode[b][r] = 4'(mb.cand_mode[b][r]);
     end
-    d.qp = QP_W'(mb.qp);
+    d.qp      = QP_W'(mb.qp);
+    d.reduced = mb.reduced;
     return d;
   endfunction
 
@@ -545,6 +559,7 @@ module tb_loop;
         slot_hold[info_slot]    <= stalls ? $urandom_range(60, 1) : 1;
         infos_seen              <= infos_seen + 1;
         infos_total             <= infos_total + 1;
+        reduced_total           <= reduced_total + int'(mb.reduced);
         last_progress           <= cycle;
       end
     end
@@ -681,6 +696,7 @@ module tb_loop;
     row_slot_next  = 0;
     infos_seen     = 0;
     infos_total    = 0;
+    reduced_total  = 0;
     costs_checked  = 0;
     commits_seen   = 0;
     stalls         = 1'b0;
@@ -748,6 +764,11 @@ module tb_loop;
              costs_checked, commits_seen);
     $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, restarts %0d", wins[0], wins[1],
              wins[2], wins[3], restarts);
+    $display("reduced macroblocks checked %0d", reduced_total);
+    if (reduced_total == 0) begin
+      $error("no reduced macroblock was checked");
+      errors++;
+    end
     for (int rank = 0; rank < 4; rank++) begin
       if (wins[rank] == 0) begin
         $error("no block was won by candidate %0d", rank + 1);
