@@ -4,10 +4,12 @@ Rate control
 ``alr_rc`` gives each macroblock its QP and passes it on to the two reconstruction loops. A job
 with RC_ENABLE 0 codes every macroblock at the job's ``qp``. A job with RC_ENABLE 1 codes row
 ``r`` at a row QP from a buffer model on the exact bit counts of rows 0 to ``r - 2``, and adds an
-activity offset per macroblock, as the encoding rules specify under Rate control. The unit turns
-each ``cd_mb_t`` from ``alr_cd`` into a ``loop_mb_t`` with ``reduced`` at 0, and offers it to
-``alr_fd`` and ``alr_chroma`` on one data bus with two valid/ready pairs. It runs on its own gated
-clock, enabled by ``o_busy``, and holds no state from one frame to the next.
+activity offset per macroblock, as the encoding rules specify under Rate control. For a job with
+a nonzero BYTE_CAP it also decides which macroblocks are reduced (encoding rules, Byte cap),
+from the stream count that ``alr_nal`` sends for every macroblock. The unit turns each
+``cd_mb_t`` from ``alr_cd`` into a ``loop_mb_t`` and offers it to ``alr_fd`` and ``alr_chroma`` on
+one data bus with two valid/ready pairs. It runs on its own gated clock, enabled by ``o_busy``,
+and holds no state from one frame to the next.
 
 Ports
 -----
@@ -28,6 +30,12 @@ Port                    Dir  Description
 ``i_bits_valid``,       in   Bits of one macroblock (``mb_bits_t``) from ``alr_cabac``, one per
 ``i_bits``                   macroblock in coding order. There is no ready, and every count is
                              taken in the cycle it is offered.
+``i_cap_valid``,        in   Stream count of one macroblock (``cap_count_t``) from ``alr_nal``,
+``i_cap``                    one per macroblock of every frame in coding order
+``o_cap_ready``         out  The count is taken in this cycle. It is low only in reset, during a
+                             flush and when 32 counts are held, which does not happen.
+``o_cap_reached``       out  One bit per job slot: a macroblock of the slot's current frame has
+                             been reduced
 ``i_flush``             in   Drop all macroblocks and counts and return to idle
 ``o_idle``              out  No macroblock, row count or row QP computation is held
 ``o_busy``              out  Clock enable, see Clock enable
@@ -46,7 +54,7 @@ Input        ``la = L(activity)`` and ``la - (avg >> 3)`` into ``one_diff_r``. T
              average ``avg_r`` is updated for jobs with RC_ENABLE 1, and it restarts at
              ``la << 3`` on macroblock address 0.
 One          Offset ``Clip3(-6, 6, (s * one_diff_r + 8) >> 4)`` into ``two_offset_r``
-Two          QP, then a push into the fork queue
+Two          Byte cap decision and QP, then a push into the fork queue
 ============ ==================================================================================
 
 In stage two the QP is the job's ``qp`` for RC_ENABLE 0. For RC_ENABLE 1 it is
@@ -104,6 +112,87 @@ Register                Meaning
 ``chroma_taken_r``      ``alr_chroma`` has taken the head of the fork queue
 ======================= =======================================================================
 
+Byte cap
+--------
+
+Macroblock ``n`` of a job with a nonzero BYTE_CAP ``C`` is reduced when ``n >= 16`` and either
+an earlier macroblock of its frame was reduced or ``max(BX, BG) > C`` for the count of
+``j = n - 16``, as the encoding rules state. A reduced macroblock leaves stage two with QP 51 and
+``reduced`` set. The activity average and the row QP go on as if it were coded in full. Jobs
+with BYTE_CAP 0 never wait for a count and are never reduced.
+
+Counts
+~~~~~~
+
+The decision for ``n`` depends only on the count of ``j`` and on the job, so it is computed when
+the count arrives, long before ``n`` reaches stage two. A count is taken into the count stages
+when its job has a nonzero BYTE_CAP, ``j + 16 < frame_mbs`` and the slot's reached flag is
+clear. Every other count is accepted and dropped: the last 16 counts of a frame, every count of
+an uncapped job, and the counts of a frame that is already reduced, whose macroblocks no longer
+need them.
+
+``Q``, the number of slices whose first macroblock comes after ``j``, is ``ceil(N / S)`` minus
+the slices started through ``j``. The unit counts the started slices itself: a position within
+the slice and a slice count restart at ``j = 0`` and advance with each count taken, which arrive
+for ``j = 0, 1, 2`` and so on. ``ceil(N / S)`` is never formed. With ``BX = X + 22 Q`` and
+``BG = Y + 4 Q``, where ``X`` and ``Y`` hold every term that does not depend on ``Q``, the
+decision is ``C - X < 0``, ``C - Y < 0``, or ``N > S * (started + q)`` with ``q`` the smaller of
+``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``. This is exact because ``ceil(N / S) > k``
+holds exactly when ``N > S * k``. The division by 22 is a shift and a multiply by the
+reciprocal of 11, exact below 2^22, and a margin of 2^22 or more saturates ``q``, as does any
+``q`` beyond 17 bits, since no frame has that many slices.
+
+===== =============================================================================
+Stage Registers
+===== =============================================================================
+c1    ``A``, ``T``, ``E``, slices started through ``j``, ``R = N - 1 - n``
+c2    ``LB`` and ``LG`` (constant multiplies)
+c3    ``T + LB``, ``3 * LG``, ``288 * N``
+c4    ``3 * (T + LB) + 15`` and ``E + 3 * LG - 288 * N`` (42 bits, signed)
+c5    ``X = A + ((3 * (T + LB) + 15) >> 4) + 2`` and ``Y = A + 4 + (E + 3 * LG - 288 * N) >> 5``
+c6    the margins ``C - X`` and ``C - Y``
+c7    a negative margin, ``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``, saturated
+c8    started slices plus the smaller quotient, saturated to 17 bits
+c9    its product with ``S`` (17 x 17 bits, the cycle to itself)
+===== =============================================================================
+
+After c9 the decision (job slot, ``n`` and the reduce bit) enters a queue of 32 entries. A count
+taken in cycle ``t`` gives a decision that stage two can use in cycle ``t + 10``. The counts in
+the stages and the queue are counted, and ``o_cap_ready`` falls when 32 are held. At most 16
+decisions of a frame can wait, those of the macroblocks that have left stage two but whose
+``n`` has not, and at most 16 more of a reduced frame until they are dropped, so the port never
+refuses a count (``a_count_never_blocked``).
+
+Decision
+~~~~~~~~
+
+Stage two holds a capped macroblock ``n >= 16`` of a frame that is not yet reduced until the
+head of the decision queue carries its job slot and address. The head is then taken with the
+macroblock. Once a macroblock is reduced, the slot's reached flag is set, later macroblocks of
+the frame are reduced without a decision, and the decisions still queued for the frame become
+stale. A head is stale when its slot differs from the slot of the last macroblock that left
+stage two, or when its address is below that macroblock's address plus one, and a stale head is
+dropped in any cycle. The reached flag of a slot clears when macroblock 0 of the slot's next
+frame leaves stage two, so ``alr_nal`` reads it for the frame's report status.
+
+Waiting for a count
+~~~~~~~~~~~~~~~~~~~
+
+The unit waits for a count in a cycle in which stage two holds a macroblock that could leave
+but for its decision: the fork queue has room, its row QP is ready, and the decision of a capped
+macroblock ``n >= 16`` of a frame not yet reduced has not reached the head. The signal is
+``cap_wait`` in ``alr_rc``. It is simulation only and is observed by the testbenches.
+
+The unit is in steady state for macroblock ``n`` when ``n >= 32`` (the count of ``j >= 16``) and
+``alr_nal`` has taken every item that ``alr_cabac`` offered since macroblock ``j`` left
+``alr_rc``, that is ``out_valid`` was never high with ``out_ready`` low at the top level. In
+steady state ``cap_wait`` must stay low. Outside it a wait is allowed: the first 32 macroblocks
+of a frame may reach stage two before the first counts of the frame, and a full ring, a slow
+AXI write port or a slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the
+ring nor the AXI port, so the rule is checked at the top level and is not an assertion inside
+the unit. A count never needs more than 10 cycles in the unit, so a wait in steady state means
+that more than 16 macroblocks sat between ``alr_rc`` and the count.
+
 Fork
 ----
 
@@ -118,16 +207,17 @@ Clock enable
 
 ``o_busy`` is high in a cycle in which the unit has work: a macroblock is taken, moves from
 stage one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum
-is pushed, or the row QP engine starts or runs. A bit count of a job with RC_ENABLE 0 opens the
-clock for its cycle and changes no register. A macroblock that waits for its row QP, and a head
-that waits for the loops, keep the clock off. Datapath registers load only with the handshake or
+is pushed, the row QP engine starts or runs, a stream count is taken, a count stage holds a
+count, or a decision leaves the queue. A bit count of a job with RC_ENABLE 0 and a stream count
+that is dropped open the clock for their cycle and change no register. A macroblock that waits
+for its row QP or its count, and a head that waits for the loops, keep the clock off. Datapath registers load only with the handshake or
 stage valid that brings their operands.
 
 Abort and reset
 ---------------
 
-``i_flush`` and reset empty both stages and both queues, stop the row QP engine and clear the
-taken flags and the count position. A macroblock that only one loop has taken is dropped with
+``i_flush`` and reset empty both stages and all three queues, stop the row QP engine and the
+count stages, and clear the taken flags, the count position and the reached flags. A macroblock that only one loop has taken is dropped with
 the rest. ``o_mb_ready``, ``o_fd_valid`` and ``o_chroma_valid`` are low while ``i_rst_n`` is low,
 and ``o_mb_ready`` is also low during a flush.
 
@@ -142,15 +232,23 @@ Assertion                  Checks
 ``a_chroma_stable``
 ``a_held_until_both``      After one loop has taken the head, it stays until the other takes it
 ``a_taken_not_both``       The head does not stay after both loops have taken it
-``a_qp_range``             The QP is at most 51 and ``reduced`` is 0
-``a_fixed_qp``             With RC_ENABLE 0 the QP is the job's ``qp``
-``a_target_qp``            With RC_ENABLE 1 the QP lies within QPMIN and QPMAX
+``a_qp_range``             The QP is at most 51, and 51 for a reduced macroblock
+``a_fixed_qp``             With RC_ENABLE 0 a macroblock in full has the job's ``qp``
+``a_target_qp``            With RC_ENABLE 1 a macroblock in full has a QP within QPMIN and QPMAX
+``a_reduced_capped``       Only macroblocks ``n >= 16`` of capped jobs are reduced
+``a_reduced_sticky``       No macroblock is coded in full after a reduction in its frame
+``a_count_never_blocked``  ``o_cap_ready`` is high whenever a count is offered
+``a_flag_room``            A decision never meets a full queue
+``a_flag_in_order``        The head is never a decision for an earlier macroblock of the frame
+                           that stage two still waits in
+``a_count_order``          The counts taken follow each other by address within a frame
 ``a_sums_room``            A row sum never meets a full sums queue
 ``a_row_slot_live``        The engine never overwrites the row QP of a row still in stage two
 ``a_frame_start_idle``     A frame starts with no computation and no row sum pending
 ========================== ===================================================================
 
-The FIFO wrapper adds its own checks on its count and its output.
+The FIFO wrapper adds its own checks on its count and its output. The cover point
+``c_cap_wait`` records that a macroblock waited for its count.
 
 Verification
 ------------
@@ -192,6 +290,24 @@ a row QP that depends on when the bits arrive fails even where it matches the mo
 reset drops the frame being sent and the bits still to come. Reset is released in a cycle in
 which the first macroblock of a frame is offered, and the testbench checks that it is taken.
 
+Every macroblock also gets a stream count, sent on ``i_cap`` after both loops have taken the
+macroblock, in coding order, with the stalls and pauses of the bit counts and with valid held
+until ready. The bytes grow by a random step with rare jumps and rare values near 2^32, the tail
+is 0 at a slice end and otherwise small or rarely any 32-bit value, and the excess is a random
+multiple of the bytes, rarely any 40-bit value. A capped frame gets a cap chosen from the
+bounds of its own counts: exactly ``max(BX, BG)`` of a random macroblock, one less, the push
+floor of the frame, above every bound, or a small random value. The expected reduction of
+every macroblock comes from ``dv/unit/rc/cap_dpi.c``, which computes ``BX``, ``BG`` and the
+floor as the encoding rules write them, with ``Q`` counted over the slice starts, and the
+testbench applies the lag and stickiness. Each loop checks the ``reduced`` flag and QP 51 of
+every descriptor, and at the release of each frame's last macroblock the testbench checks the
+slot's ``o_cap_reached`` against the frame.
+
+In the steady phase, 12 capped frames run with both loops stalled 80% of the cycles and every
+count sent in the cycle after its macroblock has left, and any cycle with ``cap_wait`` high
+fails. The other phases count the cycles with ``cap_wait`` high, and the ``cap`` variant fails
+if there were none, if no frame was reduced or if every capped frame was.
+
 ============= ================================ =================================================
 Variant       Frames                           Extra checks
 ============= ================================ =================================================
@@ -199,7 +315,11 @@ Variant       Frames                           Extra checks
 ``target``    75% with RC_ENABLE 1             ``o_busy`` is high whenever ``i_bits_valid`` is
                                                high, and the cycles for 200 descriptors of
                                                rate-controlled frames without stalls are printed
+``cap``       70% capped, 30% with             the steady phase, and the coverage of reduction
+              RC_ENABLE 1                      and waiting above
 ============= ================================ =================================================
+
+In every variant ``o_busy`` is high whenever ``i_cap_valid`` is high.
 
 Timing
 ------
@@ -213,11 +333,3 @@ five worst paths. The run printed these figures and then stopped with an error a
 step, because the area line of the synthesis report is named differently for this unit than
 the target expects.
 
-Later work
-----------
-
-The hard byte cap is not built. It will code the rest of a frame at QP 51 as Intra 16x16 DC with
-zero residual (``reduced`` set) once the bytes written plus a reserve would exceed the cap,
-using the bit count of macroblock ``n - D`` for macroblock ``n``, together with an assertion that
-the unit never waits for a count in steady state. Until then a nonzero BYTE_CAP is refused at
-push.

@@ -20,71 +20,106 @@ module tb_rc;
     int addr,
     int bits
   );
+  import "DPI-C" function longint cap_dpi_bound(
+    int     frame_mbs,
+    int     slice_mbs,
+    int     n,
+    longint bytes,
+    longint tail,
+    longint excess
+  );
+  import "DPI-C" function longint cap_dpi_floor(
+    int frame_mbs,
+    int slice_mbs
+  );
 
   localparam int ITEMS = 6000;
   localparam int WATCHDOG = 5000;
   localparam int REPLAY_FRAMES = 8;
+  localparam int CAP_LAG = 16;
+  localparam longint CAP_LIMIT = 64'hFFFF_FFFF;
 
   typedef struct {
-    cd_mb_t mb;
-    int     qp;
-    int     bits;
-    int     frame;
-    bit     first;
+    cd_mb_t     mb;
+    int         qp;
+    int         bits;
+    int         frame;
+    bit         first;
+    bit         reduced;
+    cap_count_t count;
   } item_t;
 
-  logic                     clk;
-  logic                     gated_clk;
-  logic                     rst_n;
-  logic                     flush;
-  logic                     idle;
-  logic                     busy;
-  job_t     [JOB_SLOTS-1:0] jobs;
-  logic                     in_valid;
-  logic                     in_ready;
-  cd_mb_t                   in_mb;
-  logic                     fd_valid;
-  logic                     fd_ready;
-  logic                     chroma_valid;
-  logic                     chroma_ready;
-  loop_mb_t                 out_mb;
-  logic                     bits_valid;
-  mb_bits_t                 bits;
+  logic                       clk;
+  logic                       gated_clk;
+  logic                       rst_n;
+  logic                       flush;
+  logic                       idle;
+  logic                       busy;
+  job_t       [JOB_SLOTS-1:0] jobs;
+  logic                       in_valid;
+  logic                       in_ready;
+  cd_mb_t                     in_mb;
+  logic                       fd_valid;
+  logic                       fd_ready;
+  logic                       chroma_valid;
+  logic                       chroma_ready;
+  loop_mb_t                   out_mb;
+  logic                       bits_valid;
+  mb_bits_t                   bits;
+  logic                       cap_valid;
+  logic                       cap_ready;
+  cap_count_t                 cap;
+  logic       [JOB_SLOTS-1:0] cap_reached;
 
-  int                       target_share;
-  int                       in_stall;
-  int                       fd_stall;
-  int                       chroma_stall;
-  int                       bits_stall;
-  int                       bits_hold_start;
-  int                       bits_hold;
-  bit                       hold;
-  bit                       quiet;
-  bit                       offer_now;
-  bit                       reset_seen;
-  bit                       check_busy;
+  int                         target_share;
+  int                         cap_share;
+  int                         cap_stall;
+  int                         cap_hold_start;
+  int                         cap_hold;
+  bit                         steady;
+  int                         steady_waits;
+  int                         other_waits;
+  int                         capped_frames;
+  int                         reduced_frames;
+  int                         reduced_count;
+  int                         cap_count;
+  int                         reached_checked;
+  item_t                      cap_pending     [        $];
+  int                         cap_outstanding [JOB_SLOTS];
+  bit                         frame_reduced   [int];
+  int                         in_stall;
+  int                         fd_stall;
+  int                         chroma_stall;
+  int                         bits_stall;
+  int                         bits_hold_start;
+  int                         bits_hold;
+  bit                         hold;
+  bit                         quiet;
+  bit                         offer_now;
+  bit                         reset_seen;
+  bit                         check_busy;
 
-  item_t                    script          [        $];
-  item_t                    offered;
-  item_t                    accepted        [        $];
-  item_t                    pending         [        $];
-  job_t                     frame_job       [int];
-  int                       observed        [longint];
-  int                       outstanding     [JOB_SLOTS];
-  int                       frames_made;
-  int                       target_frames;
-  int                       fd_next;
-  int                       chroma_next;
-  int                       released;
-  int                       sent;
-  int                       fd_count;
-  int                       chroma_count;
-  int                       bits_count;
-  int                       errors;
-  longint                   cycle;
-  longint                   last_progress;
-  longint                   stream_start;
-  int                       stream_items;
+  item_t                      script          [        $];
+  item_t                      offered;
+  item_t                      accepted        [        $];
+  item_t                      pending         [        $];
+  job_t                       frame_job       [int];
+  int                         observed        [longint];
+  int                         outstanding     [JOB_SLOTS];
+  int                         frames_made;
+  int                         target_frames;
+  int                         fd_next;
+  int                         chroma_next;
+  int                         released;
+  int                         sent;
+  int                         fd_count;
+  int                         chroma_count;
+  int                         bits_count;
+  int                         errors;
+  longint                     cycle;
+  longint                     last_progress;
+  longint                     stream_start;
+  int                         stream_items;
 
   alr_clk_gate u_gate (
       .i_clk  (clk),
@@ -110,10 +145,10 @@ module tb_rc;
       .o_mb          (out_mb),
       .i_bits_valid  (bits_valid),
       .i_bits        (bits),
-      .i_cap_valid   (1'b0),
-      .o_cap_ready   (),
-      .i_cap         ('0),
-      .o_cap_reached ()
+      .i_cap_valid   (cap_valid),
+      .o_cap_ready   (cap_ready),
+      .i_cap         (cap),
+      .o_cap_reached (cap_reached)
   );
 
   initial begin
@@ -203,15 +238,73 @@ module tb_rc;
     return job;
   endfunction
 
+  // stream counts of a frame: bytes grow, a few jumps, tails and excess at random, extremes
+  // now and then
+  function automatic void make_counts(ref item_t items[$], input int level);
+    longint bytes = 84 + pick(0, 40);
+    foreach (items[k]) begin
+      bytes += pick(0, level / 4 + 4);
+      if (chance(2)) bytes += pick(0, 200000);
+      if (chance(1)) bytes = pick(0, 3) == 0 ? CAP_LIMIT - pick(0, 1000) : bytes + $urandom;
+      if (bytes > CAP_LIMIT) bytes = CAP_LIMIT;
+      items[k].count.bytes = 32'(bytes);
+      items[k].count.tail = items[k].mb.pos.last_in_slice ?
+          0 : (chance(3) ? $urandom : pick(0, 60));
+      case ($urandom % 10)
+        0: items[k].count.excess = CAP_EXCESS_W'({$urandom, $urandom});
+        1: items[k].count.excess = CAP_EXCESS_W'(pick(0, 1 << 20));
+        default: items[k].count.excess = CAP_EXCESS_W'(-longint'(pick(0, 64)) * bytes);
+      endcase
+      items[k].count.mb_addr = items[k].mb.pos.mb_addr;
+      items[k].count.job     = items[k].mb.pos.job;
+    end
+  endfunction
+
+  // the cap of a frame and the expected reduction of each macroblock, from the bounds of the
+  // encoding rules computed apart in cap_dpi.c
+  function automatic longint choose_cap(ref item_t items[$], input job_t job);
+    longint cap;
+    longint bounds                   [$];
+    longint highest = 0;
+    int     frame_mbs = items.size();
+    bit     reduced = 0;
+    for (int n = CAP_LAG; n < frame_mbs; n++) begin
+      item_t from = items[n-CAP_LAG];
+      bounds.push_back(cap_dpi_bound(
+                       frame_mbs,
+                       int'(job.slice_mbs),
+                       n,
+                       longint'(from.count.bytes),
+                       longint'(from.count.tail),
+                       longint'(from.count.excess)
+                       ));
+      if (bounds[$] > highest) highest = bounds[$];
+    end
+    case ($urandom % 6)
+      0, 1: cap = bounds.size() > 0 ? bounds[pick(0, bounds.size()-1)] : pick(1, 100000);
+      2: cap = bounds.size() > 0 ? bounds[pick(0, bounds.size()-1)] - 1 : 1;
+      3: cap = cap_dpi_floor(frame_mbs, int'(job.slice_mbs));
+      4: cap = highest + pick(0, 1000);
+      default: cap = pick(1, 30000);
+    endcase
+    if (cap < 1) cap = 1;
+    if (cap > CAP_LIMIT) cap = CAP_LIMIT;
+    foreach (items[n]) begin
+      if (n >= CAP_LAG && (reduced || bounds[n-CAP_LAG] > cap)) reduced = 1;
+      items[n].reduced = reduced;
+    end
+    return cap;
+  endfunction
+
   // one frame into the script, with the model's qp for each macroblock
-  function automatic void make_frame(bit target, int width_mbs, int height_mbs);
-    job_t job;
-    int   level = random_level();
-    int   frame = frames_made++;
-    int   slot = frame % JOB_SLOTS;
-    int   slice_first = 0;
-    job              = random_job(target, width_mbs, height_mbs, level);
-    frame_job[frame] = job;
+  function automatic void make_frame(bit target, int width_mbs, int height_mbs, int capped = -1);
+    job_t  job;
+    int    level = random_level();
+    int    frame = frames_made++;
+    int    slot = frame % JOB_SLOTS;
+    int    slice_first = 0;
+    item_t items                    [$];
+    job = random_job(target, width_mbs, height_mbs, level);
     target_frames += int'(target);
     rc_dpi_start(int'(job.rc_enable), longint'(job.target_bits), int'(job.qp), int'(job.qp_min),
                  int'(job.qp_max), int'(job.aq_strength), width_mbs, height_mbs);
@@ -238,8 +331,18 @@ module tb_rc;
       item.qp = rc_dpi_qp(addr, int'(item.mb.activity));
       if (item.qp < 0) $fatal(1, "model gave no qp for frame %0d macroblock %0d", frame, addr);
       if (rc_dpi_bits(addr, item.bits) != 0) $fatal(1, "model refused the bits of %0d", addr);
-      script.push_back(item);
+      item.reduced = 1'b0;
+      items.push_back(item);
     end
+    make_counts(items, level);
+    if (capped < 0 ? chance(cap_share) : capped != 0) begin
+      job.byte_cap = 32'(choose_cap(items, job));
+      capped_frames++;
+    end
+    frame_job[frame]     = job;
+    frame_reduced[frame] = items[$].reduced;
+    reduced_frames += int'(items[$].reduced);
+    foreach (items[k]) script.push_back(items[k]);
   endfunction
 
   function automatic void make_random_frame();
@@ -252,7 +355,8 @@ module tb_rc;
   // the same frame again under a new number, for the timing check
   function automatic void repeat_frame(int frame, item_t items[$]);
     int copy = frames_made++;
-    frame_job[copy] = frame_job[frame];
+    frame_job[copy]     = frame_job[frame];
+    frame_reduced[copy] = frame_reduced[frame];
     foreach (items[i]) begin
       item_t item = items[i];
       item.frame = copy;
@@ -264,8 +368,8 @@ module tb_rc;
     loop_mb_t value;
     value         = '0;
     value.cd      = item.mb;
-    value.qp      = QP_W'(item.qp);
-    value.reduced = 1'b0;
+    value.qp      = item.reduced ? QP_W'(QP_MAX) : QP_W'(item.qp);
+    value.reduced = item.reduced;
     return value;
   endfunction
 
@@ -277,11 +381,13 @@ module tb_rc;
       if (in_valid && in_ready) begin
         accepted.push_back(offered);
         outstanding[offered.mb.pos.job]++;
+        cap_outstanding[offered.mb.pos.job]++;
         sent++;
       end
       if ((!in_valid || in_ready) && !hold && script.size() > 0 && (offer_now || !chance(
               in_stall
-          )) && !(script[0].first && outstanding[script[0].mb.pos.job] != 0)) begin
+          )) && !(script[0].first && (outstanding[script[0].mb.pos.job] != 0 ||
+                                      cap_outstanding[script[0].mb.pos.job] != 0))) begin
         offer_now = 1'b0;
         offered   = script.pop_front();
         if (offered.first) jobs[offered.mb.pos.job] <= frame_job[offered.frame];
@@ -349,6 +455,20 @@ module tb_rc;
       // a macroblock has left once both loops took it, and only then are its bits coded
       while (released < fd_next && released < chroma_next && released < accepted.size()) begin
         pending.push_back(accepted[released]);
+        cap_pending.push_back(accepted[released]);
+        if (accepted[released].mb.pos.last_in_frame) begin
+          bit expected;
+          expected = frame_reduced[accepted[released].frame];
+          reached_checked++;
+          if (cap_reached[accepted[released].mb.pos.job] != expected) begin
+            fail($sformatf(
+                 "frame %0d: cap reached %0b at its end, expected %0b",
+                 accepted[released].frame,
+                 cap_reached[accepted[released].mb.pos.job],
+                 expected
+                 ));
+          end
+        end
         released++;
       end
       fd_ready     <= !chance(fd_stall);
@@ -377,8 +497,42 @@ module tb_rc;
     end
   end
 
+  // stream counts in coding order, for every macroblock of every frame
+  always @(posedge clk) begin
+    if (!rst_n || flush || quiet) begin
+      cap_valid <= 1'b0;
+    end else begin
+      if (cap_valid && cap_ready) begin
+        cap_outstanding[cap.job]--;
+        cap_count++;
+        last_progress = cycle;
+      end
+      if (!cap_valid || cap_ready) begin
+        cap_valid <= 1'b0;
+        if (cap_hold > 0) begin
+          cap_hold--;
+        end else if (chance(cap_hold_start)) begin
+          cap_hold = pick(20, 400);
+        end else if (cap_pending.size() > 0 && !chance(cap_stall)) begin
+          cap_valid <= 1'b1;
+          cap       <= cap_pending[0].count;
+          void'(cap_pending.pop_front());
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (check_busy && rst_n && bits_valid && !busy) fail("o_busy low while i_bits_valid is high");
+    if (rst_n && cap_valid && !busy) fail("o_busy low while i_cap_valid is high");
+    if (rst_n && !flush && u_dut.cap_wait) begin
+      if (steady) begin
+        steady_waits++;
+        if (steady_waits < 10) fail("macroblock waited for its stream count in steady state");
+      end else begin
+        other_waits++;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -398,11 +552,16 @@ module tb_rc;
     while (script.size() > 0 && !script[0].first) void'(script.pop_front());
     accepted.delete();
     pending.delete();
+    cap_pending.delete();
+    cap_hold    = 0;
     fd_next     = 0;
     chroma_next = 0;
     released    = 0;
     bits_hold   = 0;
-    for (int j = 0; j < JOB_SLOTS; j++) outstanding[j] = 0;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      outstanding[j]     = 0;
+      cap_outstanding[j] = 0;
+    end
   endfunction
 
   // frames not yet started leave the script, the one being sent stays
@@ -424,6 +583,8 @@ module tb_rc;
     chroma_stall    = stall_chroma;
     bits_stall      = stall_bits;
     bits_hold_start = hold_bits;
+    cap_stall       = stall_bits;
+    cap_hold_start  = hold_bits;
     target          = sent + items;
     while (sent < target) begin
       top_up();
@@ -435,7 +596,7 @@ module tb_rc;
   task automatic finish();
     wait (script.size() == 0);
     wait (!in_valid && fd_next == accepted.size() && chroma_next == accepted.size() &&
-          pending.size() == 0);
+          pending.size() == 0 && cap_pending.size() == 0 && !cap_valid);
   endtask
 
   task automatic settle();
@@ -471,6 +632,8 @@ module tb_rc;
     chroma_stall    = 0;
     bits_stall      = 0;
     bits_hold_start = 0;
+    cap_stall       = 0;
+    cap_hold_start  = 0;
     settle();
     hold <= 1'b1;
     for (int f = 0; f < 8; f++) make_frame(target, 8, 5);
@@ -510,6 +673,8 @@ module tb_rc;
     chroma_stall    = 40;
     bits_stall      = 85;
     bits_hold_start = 3;
+    cap_stall       = 85;
+    cap_hold_start  = 3;
     finish();
     for (int f = 0; f < REPLAY_FRAMES; f++) begin
       for (int addr = 0; addr < original[f].size(); addr++) begin
@@ -531,8 +696,32 @@ module tb_rc;
     $display("%0d frames gave the same qps with bits on time and with bits late", REPLAY_FRAMES);
   endtask
 
+  // capped frames with both loops taking about one macroblock in five cycles and the counts
+  // sent as soon as a macroblock has left, where a wait for a count is an error
+  task automatic steady_phase();
+    settle();
+    hold <= 1'b1;
+    for (int f = 0; f < 12; f++) begin
+      make_frame(chance(target_share), pick(1, 8), pick(3, 8), 1);
+    end
+    @(posedge clk);
+    in_stall        = 0;
+    fd_stall        = 80;
+    chroma_stall    = 80;
+    bits_stall      = 0;
+    bits_hold_start = 0;
+    cap_stall       = 0;
+    cap_hold_start  = 0;
+    steady          = 1'b1;
+    hold <= 1'b0;
+    finish();
+    steady = 1'b0;
+    $display("steady capped frames: %0d cycles waiting for a count", steady_waits);
+  endtask
+
   initial begin
     if (!$value$plusargs("target_share=%d", target_share)) target_share = 0;
+    if (!$value$plusargs("cap_share=%d", cap_share)) cap_share = 0;
     errors          = 0;
     sent            = 0;
     fd_count        = 0;
@@ -544,6 +733,17 @@ module tb_rc;
     last_progress   = 0;
     released        = 0;
     bits_hold       = 0;
+    cap_hold        = 0;
+    cap_stall       = 30;
+    cap_hold_start  = 0;
+    steady          = 1'b0;
+    steady_waits    = 0;
+    other_waits     = 0;
+    capped_frames   = 0;
+    reduced_frames  = 0;
+    cap_count       = 0;
+    reached_checked = 0;
+    cap_valid       = 1'b0;
     flush           = 1'b0;
     rst_n           = 1'b0;
     hold            = 1'b0;
@@ -580,6 +780,7 @@ module tb_rc;
     stream(1'b0, 1'b1);
     if (target_share > 0) stream(1'b1, 1'b0);
     replay_check();
+    if (cap_share > 0) steady_phase();
     run_phase(ITEMS - sent > 0 ? ITEMS - sent : 0, 40, 40, 40, 40, 1);
     settle();
     repeat (20) @(posedge clk);
@@ -587,6 +788,14 @@ module tb_rc;
     $display(
         "%0d frames (%0d rate-controlled), %0d descriptors sent, %0d taken by fd, %0d by chroma, %0d bit counts",
         frames_made, target_frames, sent, fd_count, chroma_count, bits_count);
+    if (cap_share > 0) begin
+      $display(
+          "%0d capped frames, %0d with reduced macroblocks, %0d stream counts, %0d frame ends checked, %0d cycles waiting for a count outside steady state",
+          capped_frames, reduced_frames, cap_count, reached_checked, other_waits);
+      if (reduced_frames == 0 || reduced_frames == capped_frames || other_waits == 0) begin
+        fail("the capped frames did not cover reduction, its absence and waiting for a count");
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
