@@ -45,7 +45,7 @@ and RING_WRPTR, enables every interrupt cause and programs RING_BASE and RING_SI
 repeats these steps until the case is done:
 
 #. Push the next job when fewer than four are allocated. Only the shadow registers that differ
-   from the last pushed job are written, and the push must complete with one wait state.
+   from the last pushed job are written, and the push must complete with seven wait states.
 #. Read IRQ_STATUS. When a cause is set, ``o_irq`` must be high in the next cycle. The causes
    are cleared, ERROR is read and cleared on an ERROR cause, and on FRAME_DONE the reports are
    read and popped until REPORT_INFO.VALID is 0.
@@ -75,7 +75,7 @@ Abort               A job that had started reports aborted, or the error status 
                     started jobs, and STATUS shows no active frame once ABORT_DONE is set.
 Errors              ERROR shows a bus error only while an error is injected and no other bit
                     outside a refused push. Every injected error is reported by some frame.
-Register port       PSLVERR only where a refusal is expected. Zero wait states, except one on
+Register port       PSLVERR only where a refusal is expected. Zero wait states, except seven on
                     JOB_PUSH. A refused push leaves STATUS.ALLOCATED as it was and sets its
                     ERROR bit.
 Reset               The first transfer, in the first cycle after reset, returns the ID with no

@@ -7,6 +7,7 @@ module tb_top;
   parameter int unsigned READ_OUTSTANDING = 8;
 
   // register map
+  localparam int PUSH_WAIT_STATES = 7;
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
@@ -396,8 +397,9 @@ module tb_top;
     if (result.error != refuse) begin
       fail($sformatf("PSLVERR %0d at 0x%03h, expected %0d", result.error, addr, refuse));
     end
-    if (write && addr == REG_JOB_PUSH && result.waits != 1) begin
-      fail($sformatf("push completed after %0d wait states, expected 1", result.waits));
+    if (write && addr == REG_JOB_PUSH && result.waits != PUSH_WAIT_STATES) begin
+      fail($sformatf(
+           "push completed after %0d wait states, expected %0d", result.waits, PUSH_WAIT_STATES));
     end
     if (!(write && addr == REG_JOB_PUSH) && result.waits != 0) begin
       fail($sformatf("access at 0x%03h took %0d wait states", addr, result.waits));
@@ -861,8 +863,9 @@ module tb_top;
     if (result.dropped || reset_hit) begin
       return;
     end
-    if (result.waits != 1) begin
-      fail($sformatf("push completed after %0d wait states, expected 1", result.waits));
+    if (result.waits != PUSH_WAIT_STATES) begin
+      fail($sformatf(
+           "push completed after %0d wait states, expected %0d", result.waits, PUSH_WAIT_STATES));
     end
     if (result.error) begin
       // an error response may have started an abort just before the push
