@@ -375,6 +375,8 @@ Assertion                      Checks
 ``a_load_free``                A transfer is loaded only when the register is free
 ``a_quad_load``                A quadrant transfer carries the prediction of that quadrant
 ``a_fresh_pred``               A first candidate sent straight from the predictor is that candidate
+``a_reduced_record``           A reduced macroblock is recorded as Intra 16x16 DC with no nonzero
+                               block
 ``a_rb_stable``                A stalled row buffer request keeps its address
 ``a_nbr_stable``               A stalled top-line request keeps its address
 ``a_rb_returns``               No row buffer data arrives without a request

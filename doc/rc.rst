@@ -17,8 +17,8 @@ Ports
 ======================= ==== ===============================================================
 Port                    Dir  Description
 ======================= ==== ===============================================================
-``i_jobs``              in   Job parameters, read by the job slot of each macroblock and
-                             of each bit count
+``i_jobs``              in   Job parameters, read by the job slot of each macroblock, bit
+                             count and stream count
 ``i_mb_valid``,         in   Coarse decision of one macroblock, including ``activity``
 ``i_mb``
 ``o_mb_ready``          out  The macroblock is taken in this cycle
@@ -37,7 +37,8 @@ Port                    Dir  Description
 ``o_cap_reached``       out  One bit per job slot: a macroblock of the slot's current frame has
                              been reduced
 ``i_flush``             in   Drop all macroblocks and counts and return to idle
-``o_idle``              out  No macroblock, row count or row QP computation is held
+``o_idle``              out  No macroblock, row count, row QP computation, stream count or
+                             cap decision is held
 ``o_busy``              out  Clock enable, see Clock enable
 ======================= ==== ===============================================================
 
@@ -174,6 +175,19 @@ stale. A head is stale when its slot differs from the slot of the last macrobloc
 stage two, or when its address is below that macroblock's address plus one, and a stale head is
 dropped in any cycle. The reached flag of a slot clears when macroblock 0 of the slot's next
 frame leaves stage two, so ``alr_nal`` reads it for the frame's report status.
+
+======================= =======================================================================
+Register                Meaning
+======================= =======================================================================
+``slice_pos_r``         Position of the last count taken within its slice
+``slices_started_r``    Slices started through the last count taken
+``cap_held_r``          Counts in the count stages and decisions in the queue
+``two_capped_r``,       The macroblock in stage two has a nonzero BYTE_CAP and ``n >= 16``,
+``two_lagged_r``        loaded with it from stage one
+``decided_job_r``,      Job slot and address plus one of the last macroblock that left stage
+``decided_next_r``      two, which make a queued decision stale
+``reached_r``           Reached flag per job slot, driven on ``o_cap_reached``
+======================= =======================================================================
 
 Waiting for a count
 ~~~~~~~~~~~~~~~~~~~

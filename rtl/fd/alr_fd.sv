@@ -599,6 +599,13 @@ module alr_fd
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pred_valid == pred8_valid)
   else $error("prediction out of step with its candidate");
 
+  a_reduced_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_rec_done_valid && i_rec_done.written && zero_r[i_rec_done.written_tag]
+    |-> info_r[i_rec_done.written_tag].i16 && (info_r[i_rec_done.written_tag].i16_mode == I16_DC)
+      && (nonzero_r[i_rec_done.written_tag] == '0))
+  else $error("reduced macroblock recorded other than as Intra 16x16 DC without residual");
+
   a_fresh_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     load_fresh |-> pred8_valid && (pred_index == 2'd0) && (pred_slot == load_slot))

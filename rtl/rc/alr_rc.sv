@@ -259,8 +259,8 @@ module alr_rc
   logic        [          JOB_SLOTS-1:0]                reached_r;
 
   // byte cap decision in stage two
-  logic                                                 two_capped;
-  logic                                                 two_lagged;
+  logic                                                 two_capped_r;
+  logic                                                 two_lagged_r;
   logic                                                 two_sticky;
   logic                                                 two_cap_ready;
   logic                                                 two_reduced;
@@ -322,10 +322,13 @@ module alr_rc
     end
   end
 
+  // the cap flags are taken a stage early to keep the job lookup off the decision path
   always_ff @(posedge i_clk) begin
     if (one_advance) begin
       two_mb_r     <= one_mb_r;
       two_offset_r <= offset;
+      two_capped_r <= (i_jobs[one_mb_r.pos.job].byte_cap != '0);
+      two_lagged_r <= (one_mb_r.pos.mb_addr >= MB_ADDR_W'(CAP_LAG));
     end
   end
 
@@ -758,11 +761,9 @@ module alr_rc
   assign flag_pop = flag_stale || (two_advance && flag_match);
 
   // decision and stickiness
-  assign two_capped = (i_jobs[two_mb_r.pos.job].byte_cap != '0);
-  assign two_lagged = (two_mb_r.pos.mb_addr >= MB_ADDR_W'(CAP_LAG));
   assign two_sticky = reached_r[two_mb_r.pos.job];
-  assign two_cap_ready = !two_capped || !two_lagged || two_sticky || flag_match;
-  assign two_reduced = two_capped && two_lagged && (two_sticky || (flag_match && flag_head.reduce));
+  assign two_cap_ready = !two_capped_r || !two_lagged_r || two_sticky || flag_match;
+  assign two_reduced = two_capped_r && two_lagged_r && (two_sticky || (flag_match && flag_head.reduce));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -857,7 +858,7 @@ module alr_rc
 
   a_reduced_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    two_advance && two_sticky && two_capped && two_lagged |-> two_reduced)
+    two_advance && two_sticky && two_capped_r && two_lagged_r |-> two_reduced)
   else $error("macroblock coded in full after a reduction");
 
   a_count_never_blocked :
@@ -870,7 +871,7 @@ module alr_rc
 
   a_flag_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    two_valid_r && two_capped && two_lagged && !two_sticky && flag_valid && !flag_stale
+    two_valid_r && two_capped_r && two_lagged_r && !two_sticky && flag_valid && !flag_stale
     |-> (flag_head.job == two_mb_r.pos.job) && (flag_head.mb_addr >= two_mb_r.pos.mb_addr))
   else
     $error(
