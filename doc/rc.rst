@@ -134,8 +134,8 @@ need them.
 
 ``Q``, the number of slices whose first macroblock comes after ``j``, is ``ceil(N / S)`` minus
 the slices started through ``j``. The unit counts the started slices itself: a position within
-the slice and a slice count restart at ``j = 0`` and advance with each count taken, which arrive
-for ``j = 0, 1, 2`` and so on. ``ceil(N / S)`` is never formed. With ``BX = X + 22 Q`` and
+the slice and a slice count restart at ``j = 0`` and advance with each count in c1, where the
+counts of a frame pass in the order ``j = 0, 1, 2`` and so on. ``ceil(N / S)`` is never formed. With ``BX = X + 22 Q`` and
 ``BG = Y + 4 Q``, where ``X`` and ``Y`` hold every term that does not depend on ``Q``, the
 decision is ``C - X < 0``, ``C - Y < 0``, or ``N > S * (started + q)`` with ``q`` the smaller of
 ``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``. This is exact because ``ceil(N / S) > k``
@@ -146,20 +146,21 @@ reciprocal of 11, exact below 2^22, and a margin of 2^22 or more saturates ``q``
 ===== =============================================================================
 Stage Registers
 ===== =============================================================================
-c1    ``A``, ``T``, ``E``, slices started through ``j``, ``R = N - 1 - n``
-c2    ``LB`` and ``LG`` (constant multiplies)
+c1    ``A``, ``T``, ``E``, ``R = N - 1 - n``
+c2    ``LB`` and ``LG`` (constant multiplies), slices started through ``j``
 c3    ``T + LB``, ``3 * LG``, ``288 * N``
 c4    ``3 * (T + LB) + 15`` and ``E + 3 * LG - 288 * N`` (42 bits, signed)
 c5    ``X = A + ((3 * (T + LB) + 15) >> 4) + 2`` and ``Y = A + 4 + (E + 3 * LG - 288 * N) >> 5``
 c6    the margins ``C - X`` and ``C - Y``
 c7    a negative margin, ``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``, saturated
-c8    started slices plus the smaller quotient, saturated to 17 bits
+c8    started slices plus the smaller quotient, saturated to 17 bits, and ``S``
 c9    its product with ``S`` (17 x 17 bits, the cycle to itself)
 ===== =============================================================================
 
-After c9 the decision (job slot, ``n`` and the reduce bit) enters a queue of 32 entries. A count
-taken in cycle ``t`` gives a decision that stage two can use in cycle ``t + 10``. The counts in
-the stages and the queue are counted, and ``o_cap_ready`` falls when 32 are held. At most 16
+After c9 the decision (job slot, ``n`` and the reduce bit) enters a queue of 32 entries, whose
+head moves into a register that stage two compares with its macroblock. A count taken in cycle
+``t`` gives a decision that stage two can use in cycle ``t + 11``. The counts in the stages, the
+queue and the head register are counted, and ``o_cap_ready`` falls when 32 are held. At most 16
 decisions of a frame can wait, those of the macroblocks that have left stage two but whose
 ``n`` has not, and at most 16 more of a reduced frame until they are dropped, so the port never
 refuses a count (``a_count_never_blocked``).
@@ -173,7 +174,7 @@ macroblock. Once a macroblock is reduced, the slot's reached flag is set, later 
 the frame are reduced without a decision, and the decisions still queued for the frame become
 stale. A head is stale when its slot differs from the slot of the last macroblock that left
 stage two, or when its address is below that macroblock's address plus one, and a stale head is
-dropped in any cycle. The reached flag of a slot clears when macroblock 0 of the slot's next
+dropped in any cycle, so the queue also empties after the last frame. The reached flag of a slot clears when macroblock 0 of the slot's next
 frame leaves stage two, so ``alr_nal`` reads it for the frame's report status.
 
 ======================= =======================================================================
@@ -181,7 +182,9 @@ Register                Meaning
 ======================= =======================================================================
 ``slice_pos_r``         Position of the last count taken within its slice
 ``slices_started_r``    Slices started through the last count taken
-``cap_held_r``          Counts in the count stages and decisions in the queue
+``cap_held_r``          Counts in the count stages and decisions in the queue and the head
+``flag_valid_r``,       Decision at the head of the queue
+``flag_head_r``
 ``two_capped_r``,       The macroblock in stage two has a nonzero BYTE_CAP and ``n >= 16``,
 ``two_lagged_r``        loaded with it from stage one
 ``decided_job_r``,      Job slot and address plus one of the last macroblock that left stage
@@ -204,7 +207,7 @@ steady state ``cap_wait`` must stay low. Outside it a wait is allowed: the first
 of a frame may reach stage two before the first counts of the frame, and a full ring, a slow
 AXI write port or a slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the
 ring nor the AXI port, so the rule is checked at the top level and is not an assertion inside
-the unit. A count never needs more than 10 cycles in the unit, so a wait in steady state means
+the unit. A count never needs more than 11 cycles in the unit, so a wait in steady state means
 that more than 16 macroblocks sat between ``alr_rc`` and the count.
 
 Fork
@@ -222,7 +225,7 @@ Clock enable
 ``o_busy`` is high in a cycle in which the unit has work: a macroblock is taken, moves from
 stage one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum
 is pushed, the row QP engine starts or runs, a stream count is taken, a count stage holds a
-count, or a decision leaves the queue. A bit count of a job with RC_ENABLE 0 and a stream count
+count, a decision moves into the empty head register, or a stale head is dropped. A bit count of a job with RC_ENABLE 0 and a stream count
 that is dropped open the clock for their cycle and change no register. A macroblock that waits
 for its row QP or its count, and a head that waits for the loops, keep the clock off. Datapath registers load only with the handshake or
 stage valid that brings their operands.

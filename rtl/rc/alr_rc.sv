@@ -216,16 +216,18 @@ module alr_rc
   logic        [         CAP_STAGES-1:0]                cap_valid_r;
   logic        [         CAP_STAGES-1:0][    JOB_W-1:0] cap_job_r;
   logic        [         CAP_STAGES-1:0][MB_ADDR_W-1:0] cap_mb_r;
-  logic        [         CAP_STAGES-1:0][MB_ADDR_W-1:0] cap_started_r;
+  logic        [         CAP_STAGES-1:1][MB_ADDR_W-1:0] cap_started_r;
   logic        [              SUM_W-1:0]                cap1_bytes_r;
   logic        [              SUM_W-1:0]                cap1_tail_r;
   logic signed [       CAP_EXCESS_W-1:0]                cap1_excess_r;
   logic        [          MB_ADDR_W-1:0]                cap1_rest_r;
+  logic        [          MB_ADDR_W-1:0]                cap1_slice_mbs_r;
   logic        [              SUM_W-1:0]                cap2_bytes_r;
   logic        [              SUM_W-1:0]                cap2_tail_r;
   logic signed [       CAP_EXCESS_W-1:0]                cap2_excess_r;
   logic        [           CAP_LB_W-1:0]                cap2_bits_reserve_r;
   logic        [           CAP_LG_W-1:0]                cap2_bins_reserve_r;
+  logic        [          MB_ADDR_W-1:0]                cap2_frame_mbs_r;
   logic        [              SUM_W-1:0]                cap3_bytes_r;
   logic signed [       CAP_EXCESS_W-1:0]                cap3_excess_r;
   logic        [                SUM_W:0]                cap3_tail_sum_r;
@@ -236,6 +238,7 @@ module alr_rc
   logic signed [         CAP_WIDE_W-1:0]                cap4_bins_excess_r;
   logic        [          CAP_SUM_W-1:0]                cap5_bound_bits_r;
   logic signed [         CAP_WIDE_W-1:0]                cap5_bound_bins_r;
+  logic        [              SUM_W-1:0]                cap5_byte_cap_r;
   logic signed [         CAP_WIDE_W-1:0]                cap6_margin_bits_r;
   logic signed [         CAP_WIDE_W-1:0]                cap6_margin_bins_r;
   logic                                                 cap7_negative_r;
@@ -243,13 +246,18 @@ module alr_rc
   logic        [         CAP_QUOT_W-1:0]                cap7_slices_bins_r;
   logic                                                 cap8_negative_r;
   logic        [          MB_ADDR_W-1:0]                cap8_slices_r;
+  logic        [          MB_ADDR_W-1:0]                cap8_slice_mbs_r;
   logic                                                 cap9_negative_r;
   logic        [      CAP_PRODUCT_W-1:0]                cap9_product_r;
+  logic        [          MB_ADDR_W-1:0]                cap9_frame_mbs_r;
   logic                                                 flag_push;
   cap_flag_t                                            flag_new;
   logic                                                 flag_room;
-  logic                                                 flag_valid;
-  cap_flag_t                                            flag_head;
+  logic                                                 queue_valid;
+  cap_flag_t                                            queue_head;
+  logic                                                 queue_take;
+  logic                                                 flag_valid_r;
+  cap_flag_t                                            flag_head_r;
   logic                                                 flag_pop;
   logic                                                 flag_stale;
   logic                                                 flag_match;
@@ -432,7 +440,7 @@ module alr_rc
 
   always_ff @(posedge i_clk) begin
     if (i_bits_valid && bits_rc_enable) begin
-      row_sum_r <= ((bits_col == '0) ? '0 : row_sum_r) + SUM_W'(i_bits.bits);
+      row_sum_r <= (bits_col == '0) ? SUM_W'(i_bits.bits) : row_sum_r + SUM_W'(i_bits.bits);
       total_r   <= total_sum[SUM_W] ? '1 : total_sum[SUM_W-1:0];
     end
   end
@@ -560,15 +568,17 @@ module alr_rc
 
   // byte cap: counts the frame still needs, with the slice position of each
   assign count_frame_mbs = i_jobs[i_cap.job].frame_mbs;
-  assign count_slice_mbs = i_jobs[i_cap.job].slice_mbs;
   assign count_mb = i_cap.mb_addr + MB_ADDR_W'(CAP_LAG);
   assign count_needed = (i_jobs[i_cap.job].byte_cap != '0) && (count_mb < count_frame_mbs)
       && !reached_r[i_cap.job];
   assign o_cap_ready = i_rst_n && !i_flush && (32'(cap_held_r) < CAP_DEPTH);
   assign count_take = i_cap_valid && o_cap_ready && count_needed;
 
+  // the slice position follows the counts in c1, where they are still in order
+  assign count_slice_mbs = cap1_slice_mbs_r;
+
   always_comb begin
-    if (i_cap.mb_addr == '0) begin
+    if (cap_mb_r[0] == MB_ADDR_W'(CAP_LAG)) begin
       slice_pos      = '0;
       slices_started = MB_ADDR_W'(1);
     end else begin
@@ -578,7 +588,7 @@ module alr_rc
   end
 
   always_ff @(posedge i_clk) begin
-    if (count_take) begin
+    if (cap_valid_r[0]) begin
       slice_pos_r      <= slice_pos;
       slices_started_r <= slices_started;
     end
@@ -601,26 +611,34 @@ module alr_rc
 
   always_ff @(posedge i_clk) begin
     if (count_take) begin
-      cap_job_r[0]     <= i_cap.job;
-      cap_mb_r[0]      <= count_mb;
-      cap_started_r[0] <= slices_started;
+      cap_job_r[0] <= i_cap.job;
+      cap_mb_r[0]  <= count_mb;
+    end
+    if (cap_valid_r[0]) begin
+      cap_started_r[1] <= slices_started;
     end
     for (int stage = 1; stage < CAP_STAGES; stage++) begin
       if (cap_valid_r[stage-1]) begin
-        cap_job_r[stage]     <= cap_job_r[stage-1];
-        cap_mb_r[stage]      <= cap_mb_r[stage-1];
+        cap_job_r[stage] <= cap_job_r[stage-1];
+        cap_mb_r[stage]  <= cap_mb_r[stage-1];
+      end
+    end
+    for (int stage = 2; stage < CAP_STAGES; stage++) begin
+      if (cap_valid_r[stage-1]) begin
         cap_started_r[stage] <= cap_started_r[stage-1];
       end
     end
   end
 
-  // c1: R = N - 1 - n
+  // c1: R = N - 1 - n, and job fields are loaded one stage before they are used, to keep the job
+  // lookup and its input delay off the arithmetic
   always_ff @(posedge i_clk) begin
     if (count_take) begin
-      cap1_bytes_r  <= i_cap.bytes;
-      cap1_tail_r   <= i_cap.tail;
-      cap1_excess_r <= i_cap.excess;
-      cap1_rest_r   <= count_frame_mbs - count_mb - 1'b1;
+      cap1_bytes_r     <= i_cap.bytes;
+      cap1_tail_r      <= i_cap.tail;
+      cap1_excess_r    <= i_cap.excess;
+      cap1_rest_r      <= count_frame_mbs - count_mb - 1'b1;
+      cap1_slice_mbs_r <= i_jobs[i_cap.job].slice_mbs;
     end
   end
 
@@ -632,6 +650,7 @@ module alr_rc
       cap2_excess_r       <= cap1_excess_r;
       cap2_bits_reserve_r <= CAP_LB_W'(cap1_rest_r) * CAP_LB_W'(CAP_REDUCED_BITS) + CAP_LB_BASE;
       cap2_bins_reserve_r <= CAP_LG_W'(cap1_rest_r) * CAP_LG_W'(CAP_REDUCED_BINS) + CAP_LG_BASE;
+      cap2_frame_mbs_r    <= i_jobs[cap_job_r[0]].frame_mbs;
     end
   end
 
@@ -642,7 +661,7 @@ module alr_rc
       cap3_excess_r      <= cap2_excess_r;
       cap3_tail_sum_r    <= (SUM_W + 1)'(cap2_tail_r) + (SUM_W + 1)'(cap2_bits_reserve_r);
       cap3_bins_triple_r <= (CAP_LG_W + 2)'(cap2_bins_reserve_r) * (CAP_LG_W + 2)'(3);
-      cap3_bins_frame_r  <= CAP_SUM_W'(i_jobs[cap_job_r[1]].frame_mbs) * CAP_SUM_W'(288);
+      cap3_bins_frame_r  <= CAP_SUM_W'(cap2_frame_mbs_r) * CAP_SUM_W'(288);
     end
   end
 
@@ -663,6 +682,7 @@ module alr_rc
   always_ff @(posedge i_clk) begin
     if (cap_valid_r[3]) begin
       cap5_bound_bits_r <= CAP_SUM_W'(cap4_bytes_r) + (cap4_bits_scaled_r >> 4) + CAP_SUM_W'(2);
+      cap5_byte_cap_r <= i_jobs[cap_job_r[3]].byte_cap;
       cap5_bound_bins_r <= $signed(
           CAP_WIDE_W'(cap4_bytes_r)
       ) + $signed(
@@ -675,11 +695,11 @@ module alr_rc
   always_ff @(posedge i_clk) begin
     if (cap_valid_r[4]) begin
       cap6_margin_bits_r <= $signed(
-          CAP_WIDE_W'(i_jobs[cap_job_r[4]].byte_cap)
+          CAP_WIDE_W'(cap5_byte_cap_r)
       ) - $signed(
           CAP_WIDE_W'(cap5_bound_bits_r)
       );
-      cap6_margin_bins_r <= $signed(CAP_WIDE_W'(i_jobs[cap_job_r[4]].byte_cap)) - cap5_bound_bins_r;
+      cap6_margin_bins_r <= $signed(CAP_WIDE_W'(cap5_byte_cap_r)) - cap5_bound_bins_r;
     end
   end
 
@@ -711,17 +731,18 @@ module alr_rc
       total = (CAP_QUOT_W + 1)'(cap_started_r[6])
           + (CAP_QUOT_W + 1)'((cap7_slices_bits_r < cap7_slices_bins_r) ? cap7_slices_bits_r
                                                                        : cap7_slices_bins_r);
-      cap8_negative_r <= cap7_negative_r;
-      cap8_slices_r   <= (total[CAP_QUOT_W:MB_ADDR_W] != '0) ? '1 : MB_ADDR_W'(total);
+      cap8_negative_r  <= cap7_negative_r;
+      cap8_slice_mbs_r <= i_jobs[cap_job_r[6]].slice_mbs;
+      cap8_slices_r    <= (total[CAP_QUOT_W:MB_ADDR_W] != '0) ? '1 : MB_ADDR_W'(total);
     end
   end
 
-  // c9: the multiply has the cycle to itself
+  // c9: the multiply has the cycle to itself, with S taken from the job a stage early
   always_ff @(posedge i_clk) begin
     if (cap_valid_r[7]) begin
-      cap9_negative_r <= cap8_negative_r;
-      cap9_product_r  <= CAP_PRODUCT_W'(cap8_slices_r)
-          * CAP_PRODUCT_W'(i_jobs[cap_job_r[7]].slice_mbs);
+      cap9_negative_r  <= cap8_negative_r;
+      cap9_frame_mbs_r <= i_jobs[cap_job_r[7]].frame_mbs;
+      cap9_product_r   <= CAP_PRODUCT_W'(cap8_slices_r) * CAP_PRODUCT_W'(cap8_slice_mbs_r);
     end
   end
 
@@ -729,11 +750,7 @@ module alr_rc
   assign flag_new = '{
           job: cap_job_r[CAP_STAGES-1],
           mb_addr: cap_mb_r[CAP_STAGES-1],
-          reduce:
-          cap9_negative_r
-          || (
-          CAP_PRODUCT_W'(i_jobs[cap_job_r[CAP_STAGES-1]].frame_mbs) > cap9_product_r
-          )
+          reduce: cap9_negative_r || (CAP_PRODUCT_W'(cap9_frame_mbs_r) > cap9_product_r)
       };
 
   alr_fifo #(
@@ -746,24 +763,43 @@ module alr_rc
       .i_valid(flag_push),
       .o_ready(flag_room),
       .i_data (flag_new),
-      .o_valid(flag_valid),
-      .i_ready(flag_pop),
-      .o_data (flag_head),
+      .o_valid(queue_valid),
+      .i_ready(queue_take),
+      .o_data (queue_head),
       .o_count(flag_count)
   );
 
+  // the head is held in a register to keep the queue's read multiplexer off the decision path
+  assign queue_take = queue_valid && (!flag_valid_r || flag_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      flag_valid_r <= 1'b0;
+    end else if (queue_take) begin
+      flag_valid_r <= 1'b1;
+    end else if (flag_pop) begin
+      flag_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_take) begin
+      flag_head_r <= queue_head;
+    end
+  end
+
   // a flag is stale once its macroblock has been decided without it, which happens after a
   // reduction, when the flags already taken are no longer needed
-  assign flag_stale = flag_valid && ((flag_head.job != decided_job_r)
-      || (flag_head.mb_addr < decided_next_r));
-  assign flag_match = flag_valid && (flag_head.job == two_mb_r.pos.job)
-      && (flag_head.mb_addr == two_mb_r.pos.mb_addr);
+  assign flag_stale = flag_valid_r && ((flag_head_r.job != decided_job_r)
+      || (flag_head_r.mb_addr < decided_next_r));
+  assign flag_match = flag_valid_r && (flag_head_r.job == two_mb_r.pos.job)
+      && (flag_head_r.mb_addr == two_mb_r.pos.mb_addr);
   assign flag_pop = flag_stale || (two_advance && flag_match);
 
   // decision and stickiness
   assign two_sticky = reached_r[two_mb_r.pos.job];
   assign two_cap_ready = !two_capped_r || !two_lagged_r || two_sticky || flag_match;
-  assign two_reduced = two_capped_r && two_lagged_r && (two_sticky || (flag_match && flag_head.reduce));
+  assign two_reduced = two_capped_r && two_lagged_r && (two_sticky || (flag_match && flag_head_r.reduce));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -785,12 +821,13 @@ module alr_rc
   assign unused_cap = ^flag_count;
 
   assign o_idle = !one_valid_r && !two_valid_r && (count == '0) && !sums_push_r
-      && (sums_count == '0) && (stage_valid_r == '0) && (cap_valid_r == '0) && !flag_valid;
+      && (sums_count == '0) && (stage_valid_r == '0) && (cap_valid_r == '0) && !queue_valid && !flag_valid_r;
 
   // the clock stops while a macroblock waits for a row count, a stream count or both loops
   assign o_busy = (i_mb_valid && o_mb_ready) || one_advance || two_advance || fd_fire
       || chroma_fire || i_bits_valid || sums_push_r || issue || (stage_valid_r != '0)
-      || (i_cap_valid && o_cap_ready) || (cap_valid_r != '0) || flag_pop;
+      || (i_cap_valid && o_cap_ready) || (cap_valid_r != '0) || (queue_valid && !flag_valid_r)
+      || flag_stale;
 
 `ifndef SYNTHESIS
   // a macroblock held back only by its count, observed by the testbenches
@@ -871,12 +908,12 @@ module alr_rc
 
   a_flag_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    two_valid_r && two_capped_r && two_lagged_r && !two_sticky && flag_valid && !flag_stale
-    |-> (flag_head.job == two_mb_r.pos.job) && (flag_head.mb_addr >= two_mb_r.pos.mb_addr))
+    two_valid_r && two_capped_r && two_lagged_r && !two_sticky && flag_valid_r && !flag_stale
+    |-> (flag_head_r.job == two_mb_r.pos.job) && (flag_head_r.mb_addr >= two_mb_r.pos.mb_addr))
   else
     $error(
         "cap decision for macroblock %0d offered to macroblock %0d",
-        flag_head.mb_addr,
+        flag_head_r.mb_addr,
         two_mb_r.pos.mb_addr
     );
 

@@ -712,6 +712,8 @@ module tb_rc;
     bits_hold_start = 0;
     cap_stall       = 0;
     cap_hold_start  = 0;
+    cap_hold        = 0;
+    bits_hold       = 0;
     steady          = 1'b1;
     hold <= 1'b0;
     finish();
