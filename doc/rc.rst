@@ -342,11 +342,11 @@ Timing
 ------
 
 ``make synth SYN_UNIT=rc`` maps the unit onto ASAP7 and times it at the slow corner before
-placement. The worst setup slack is +67.0 ps, on the path from ``i_jobs`` (the frame height)
-through the row QP engine's start condition to ``o_busy``, which carries the SDC's input and
-output delays at both ends. The worst path that ends in a register starts at ``i_bits`` and
-ends in ``total_r`` (+98.8 ps). The multiply and the two leading-one steps are not among the
-five worst paths. The run printed these figures and then stopped with an error at its last
-step, because the area line of the synthesis report is named differently for this unit than
-the target expects.
-
+placement. The unit has 22,620 cells and 3,000 um2. The worst setup slack is +57.8 ps, on the
+path from ``i_cap`` through the test of whether a count is needed to ``cap_held_r``, which
+carries the SDC's input delay. The path from ``i_jobs`` to ``o_busy``, with the input and output
+delays at both ends, has +60.3 ps. The count stages, the decision queue and the multiplies of
+the row QP engine and of c9 are not among the ten worst paths. Runs on earlier versions of the
+byte cap logic missed the period on the multiply of c9, on the margins of c6, on the row sum and
+on the stage-two path through the queue's read multiplexer, so the job fields are now loaded a
+stage before they are used and the head of the queue sits in a register.
