@@ -84,9 +84,11 @@ module tb_rc;
   int                         reduced_count;
   int                         cap_count;
   int                         reached_checked;
-  item_t                      cap_pending     [        $];
-  int                         cap_outstanding [JOB_SLOTS];
-  bit                         frame_reduced   [int];
+  int                         late_slice_frames;
+  int                         close_frames;
+  item_t                      cap_pending       [        $];
+  int                         cap_outstanding   [JOB_SLOTS];
+  bit                         frame_reduced     [int];
   int                         in_stall;
   int                         fd_stall;
   int                         chroma_stall;
@@ -99,13 +101,13 @@ module tb_rc;
   bit                         reset_seen;
   bit                         check_busy;
 
-  item_t                      script          [        $];
+  item_t                      script            [        $];
   item_t                      offered;
-  item_t                      accepted        [        $];
-  item_t                      pending         [        $];
-  job_t                       frame_job       [int];
-  int                         observed        [longint];
-  int                         outstanding     [JOB_SLOTS];
+  item_t                      accepted          [        $];
+  item_t                      pending           [        $];
+  job_t                       frame_job         [int];
+  int                         observed          [longint];
+  int                         outstanding       [JOB_SLOTS];
   int                         frames_made;
   int                         target_frames;
   int                         fd_next;
@@ -242,8 +244,9 @@ module tb_rc;
   // now and then
   function automatic void make_counts(ref item_t items[$], input int level);
     longint bytes = 84 + pick(0, 40);
+    int     step = chance(50) ? 40 : level / 4 + 4;
     foreach (items[k]) begin
-      bytes += pick(0, level / 4 + 4);
+      bytes += pick(0, step);
       if (chance(2)) bytes += pick(0, 200000);
       if (chance(1)) bytes = pick(0, 3) == 0 ? CAP_LIMIT - pick(0, 1000) : bytes + $urandom;
       if (bytes > CAP_LIMIT) bytes = CAP_LIMIT;
@@ -266,6 +269,7 @@ module tb_rc;
     longint cap;
     longint bounds                   [$];
     longint highest = 0;
+    longint prefix = 0;
     int     frame_mbs = items.size();
     bit     reduced = 0;
     for (int n = CAP_LAG; n < frame_mbs; n++) begin
@@ -280,16 +284,28 @@ module tb_rc;
                        ));
       if (bounds[$] > highest) highest = bounds[$];
     end
-    case ($urandom % 6)
-      0, 1: cap = bounds.size() > 0 ? bounds[pick(0, bounds.size()-1)] : pick(1, 100000);
-      2: cap = bounds.size() > 0 ? bounds[pick(0, bounds.size()-1)] - 1 : 1;
-      3: cap = cap_dpi_floor(frame_mbs, int'(job.slice_mbs));
-      4: cap = highest + pick(0, 1000);
+    // the largest bound up to a random macroblock, so the frame is reduced only after it
+    if (bounds.size() > 0) begin
+      int last = pick(0, bounds.size() - 1);
+      prefix = bounds[0];
+      for (int k = 1; k <= last; k++) if (bounds[k] > prefix) prefix = bounds[k];
+    end
+    case ($urandom % 8)
+      0, 1: cap = bounds.size() > 0 ? prefix : pick(1, 100000);
+      2: cap = bounds.size() > 0 ? prefix - 1 : 1;
+      3: cap = bounds.size() > 0 ? prefix + pick(1, 40) : 1;
+      4: cap = cap_dpi_floor(frame_mbs, int'(job.slice_mbs));
+      5: cap = highest + pick(0, 1000);
+      6: cap = bounds.size() > 0 ? bounds[pick(0, bounds.size()-1)] : pick(1, 100000);
       default: cap = pick(1, 30000);
     endcase
     if (cap < 1) cap = 1;
     if (cap > CAP_LIMIT) cap = CAP_LIMIT;
     foreach (items[n]) begin
+      if (n >= CAP_LAG && !reduced && bounds[n-CAP_LAG] > cap) begin
+        late_slice_frames += int'(n - CAP_LAG >= int'(job.slice_mbs));
+        close_frames += int'(bounds[n-CAP_LAG] - cap <= 22);
+      end
       if (n >= CAP_LAG && (reduced || bounds[n-CAP_LAG] > cap)) reduced = 1;
       items[n].reduced = reduced;
     end
@@ -305,6 +321,8 @@ module tb_rc;
     int    slice_first = 0;
     item_t items                    [$];
     job = random_job(target, width_mbs, height_mbs, level);
+    if (capped < 0) capped = chance(cap_share);
+    if (capped != 0 && chance(50)) job.slice_mbs = MB_ADDR_W'(pick(1, 4));
     target_frames += int'(target);
     rc_dpi_start(int'(job.rc_enable), longint'(job.target_bits), int'(job.qp), int'(job.qp_min),
                  int'(job.qp_max), int'(job.aq_strength), width_mbs, height_mbs);
@@ -335,7 +353,7 @@ module tb_rc;
       items.push_back(item);
     end
     make_counts(items, level);
-    if (capped < 0 ? chance(cap_share) : capped != 0) begin
+    if (capped != 0) begin
       job.byte_cap = 32'(choose_cap(items, job));
       capped_frames++;
     end
@@ -476,8 +494,12 @@ module tb_rc;
     end
   end
 
-  // bit counts in coding order, late and with gaps
+  // bit counts in coding order, late and with gaps; a count leaves the slot's tally only once
+  // the unit has sampled it, so the slot's next job cannot replace the one the count reads
   always @(posedge clk) begin
+    if (bits_valid && rst_n && !flush && !quiet && outstanding[bits.job] > 0) begin
+      outstanding[bits.job]--;
+    end
     bits_valid <= 1'b0;
     if (rst_n && !flush && !quiet) begin
       if (bits_hold > 0) begin
@@ -489,7 +511,6 @@ module tb_rc;
         bits.job     <= pending[0].mb.pos.job;
         bits.mb_addr <= pending[0].mb.pos.mb_addr;
         bits.bits    <= MB_BITS_W'(pending[0].bits);
-        outstanding[pending[0].mb.pos.job]--;
         void'(pending.pop_front());
         bits_count++;
         last_progress = cycle;
@@ -724,39 +745,41 @@ module tb_rc;
   initial begin
     if (!$value$plusargs("target_share=%d", target_share)) target_share = 0;
     if (!$value$plusargs("cap_share=%d", cap_share)) cap_share = 0;
-    errors          = 0;
-    sent            = 0;
-    fd_count        = 0;
-    chroma_count    = 0;
-    bits_count      = 0;
-    frames_made     = 0;
-    target_frames   = 0;
-    cycle           = 0;
-    last_progress   = 0;
-    released        = 0;
-    bits_hold       = 0;
-    cap_hold        = 0;
-    cap_stall       = 30;
-    cap_hold_start  = 0;
-    steady          = 1'b0;
-    steady_waits    = 0;
-    other_waits     = 0;
-    capped_frames   = 0;
-    reduced_frames  = 0;
-    cap_count       = 0;
-    reached_checked = 0;
-    cap_valid       = 1'b0;
-    flush           = 1'b0;
-    rst_n           = 1'b0;
-    hold            = 1'b0;
-    quiet           = 1'b1;
-    offer_now       = 1'b1;
-    check_busy      = target_share > 0;
-    in_stall        = 30;
-    fd_stall        = 30;
-    chroma_stall    = 30;
-    bits_stall      = 30;
-    bits_hold_start = 0;
+    errors            = 0;
+    sent              = 0;
+    fd_count          = 0;
+    chroma_count      = 0;
+    bits_count        = 0;
+    frames_made       = 0;
+    target_frames     = 0;
+    cycle             = 0;
+    last_progress     = 0;
+    released          = 0;
+    bits_hold         = 0;
+    cap_hold          = 0;
+    cap_stall         = 30;
+    cap_hold_start    = 0;
+    steady            = 1'b0;
+    steady_waits      = 0;
+    other_waits       = 0;
+    capped_frames     = 0;
+    reduced_frames    = 0;
+    cap_count         = 0;
+    reached_checked   = 0;
+    late_slice_frames = 0;
+    close_frames      = 0;
+    cap_valid         = 1'b0;
+    flush             = 1'b0;
+    rst_n             = 1'b0;
+    hold              = 1'b0;
+    quiet             = 1'b1;
+    offer_now         = 1'b1;
+    check_busy        = target_share > 0;
+    in_stall          = 30;
+    fd_stall          = 30;
+    chroma_stall      = 30;
+    bits_stall        = 30;
+    bits_hold_start   = 0;
     begin
       int seed;
       if (!$value$plusargs("seed=%d", seed)) seed = 7;
@@ -794,8 +817,13 @@ module tb_rc;
       $display(
           "%0d capped frames, %0d with reduced macroblocks, %0d stream counts, %0d frame ends checked, %0d cycles waiting for a count outside steady state",
           capped_frames, reduced_frames, cap_count, reached_checked, other_waits);
-      if (reduced_frames == 0 || reduced_frames == capped_frames || other_waits == 0) begin
-        fail("the capped frames did not cover reduction, its absence and waiting for a count");
+      $display(
+          "%0d frames first reduced after their first slice, %0d with the bound at most 22 above the cap",
+          late_slice_frames, close_frames);
+      if (reduced_frames == 0 || reduced_frames == capped_frames || other_waits == 0
+          || late_slice_frames == 0 || close_frames == 0) begin
+        fail(
+            "the capped frames did not cover reduction, its absence, a later slice, a close call and waiting for a count");
       end
     end
     if (errors == 0) $display("TEST PASSED");
