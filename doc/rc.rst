@@ -309,11 +309,13 @@ which the first macroblock of a frame is offered, and the testbench checks that 
 
 Every macroblock also gets a stream count, sent on ``i_cap`` after both loops have taken the
 macroblock, in coding order, with the stalls and pauses of the bit counts and with valid held
-until ready. The bytes grow by a random step with rare jumps and rare values near 2^32, the tail
-is 0 at a slice end and otherwise small or rarely any 32-bit value, and the excess is a random
-multiple of the bytes, rarely any 40-bit value. A capped frame gets a cap chosen from the
-bounds of its own counts: exactly ``max(BX, BG)`` of a random macroblock, one less, the push
-floor of the frame, above every bound, or a small random value. The expected reduction of
+until ready. The bytes grow by a random step with rare jumps, the tail is 0 at a slice end and
+otherwise small, and the excess is mostly a negative multiple of the bytes and sometimes a
+positive value below 2^20. In one frame of five the counts also take extreme values: bytes near
+2^32, any 32-bit tail and any 40-bit excess. A capped frame gets a cap chosen from the bounds of
+its own counts: the largest ``max(BX, BG)`` up to a random macroblock, one less, up to 40 more,
+the bound of a random macroblock, the push floor of the frame, above every bound, or a small
+random value. Half of the capped frames have slices of one to four macroblocks. The expected reduction of
 every macroblock comes from ``dv/unit/rc/cap_dpi.c``, which computes ``BX``, ``BG`` and the
 floor as the encoding rules write them, with ``Q`` counted over the slice starts, and the
 testbench applies the lag and stickiness. Each loop checks the ``reduced`` flag and QP 51 of
@@ -323,7 +325,8 @@ slot's ``o_cap_reached`` against the frame.
 In the steady phase, 12 capped frames run with both loops stalled 80% of the cycles and every
 count sent in the cycle after its macroblock has left, and any cycle with ``cap_wait`` high
 fails. The other phases count the cycles with ``cap_wait`` high, and the ``cap`` variant fails
-if there were none, if no frame was reduced or if every capped frame was.
+if there were none, if no frame was reduced, if every capped frame was, if no frame was first
+reduced after its first slice or if no first reduction came at most 22 bytes above the cap.
 
 ============= ================================ =================================================
 Variant       Frames                           Extra checks

@@ -245,16 +245,17 @@ module tb_rc;
   function automatic void make_counts(ref item_t items[$], input int level);
     longint bytes = 84 + pick(0, 40);
     int     step = chance(50) ? 40 : level / 4 + 4;
+    bit     wild = chance(20);
     foreach (items[k]) begin
       bytes += pick(0, step);
       if (chance(2)) bytes += pick(0, 200000);
-      if (chance(1)) bytes = pick(0, 3) == 0 ? CAP_LIMIT - pick(0, 1000) : bytes + $urandom;
+      if (wild && chance(3)) bytes = pick(0, 3) == 0 ? CAP_LIMIT - pick(0, 1000) : bytes + $urandom;
       if (bytes > CAP_LIMIT) bytes = CAP_LIMIT;
       items[k].count.bytes = 32'(bytes);
       items[k].count.tail = items[k].mb.pos.last_in_slice ?
-          0 : (chance(3) ? $urandom : pick(0, 60));
+          0 : ((wild && chance(5)) ? $urandom : pick(0, 60));
       case ($urandom % 10)
-        0: items[k].count.excess = CAP_EXCESS_W'({$urandom, $urandom});
+        0: items[k].count.excess = wild ? CAP_EXCESS_W'({$urandom, $urandom}) : CAP_EXCESS_W'(0);
         1: items[k].count.excess = CAP_EXCESS_W'(pick(0, 1 << 20));
         default: items[k].count.excess = CAP_EXCESS_W'(-longint'(pick(0, 64)) * bytes);
       endcase
