@@ -206,8 +206,9 @@ The unit is in steady state for macroblock ``n`` when ``n >= 32`` (the count of 
 steady state ``cap_wait`` must stay low. Outside it a wait is allowed: the first 32 macroblocks
 of a frame may reach stage two before the first counts of the frame, and a full ring, a slow
 AXI write port or a slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the
-ring nor the AXI port, so the rule is checked at the top level and is not an assertion inside
-the unit. A count never needs more than 11 cycles in the unit, so a wait in steady state means
+ring nor the AXI port, so the rule can only be checked at the top level, from ``cap_wait`` and
+the top-level wires ``out_valid`` and ``out_ready``, and it is not an assertion inside the unit.
+The top-level testbench does not check it yet. A count never needs more than 11 cycles in the unit, so a wait in steady state means
 that more than 16 macroblocks sat between ``alr_rc`` and the count.
 
 Fork
