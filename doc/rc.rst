@@ -132,16 +132,16 @@ clear. Every other count is accepted and dropped: the last 16 counts of a frame,
 an uncapped job, and the counts of a frame that is already reduced, whose macroblocks no longer
 need them.
 
-``Q``, the number of slices whose first macroblock comes after ``j``, is ``ceil(N / S)`` minus
-the slices started through ``j``. The unit counts the started slices itself: a position within
-the slice and a slice count restart at ``j = 0`` and advance with each count in c1, where the
-counts of a frame pass in the order ``j = 0, 1, 2`` and so on. ``ceil(N / S)`` is never formed. With ``BX = X + 22 Q`` and
-``BG = Y + 4 Q``, where ``X`` and ``Y`` hold every term that does not depend on ``Q``, the
-decision is ``C - X < 0``, ``C - Y < 0``, or ``N > S * (started + q)`` with ``q`` the smaller of
-``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``. This is exact because ``ceil(N / S) > k``
-holds exactly when ``N > S * k``. The division by 22 is a shift and a multiply by the
-reciprocal of 11, exact below 2^22, and a margin of 2^22 or more saturates ``q``, as does any
-``q`` beyond 17 bits, since no frame has that many slices.
+``Q``, the number of slices whose first macroblock comes after ``j``, is ``ceil(N / S)`` minus the
+slices started through ``j``. The unit counts the started slices itself: a position within the slice
+and a slice count restart at ``j = 0`` and advance with each count in c1, where the counts of a
+frame pass in the order ``j = 0, 1, 2`` and so on. ``ceil(N / S)`` is never formed. With ``BX = X +
+22 Q`` and ``BG = Y + 4 Q``, where ``X`` and ``Y`` hold every term that does not depend on ``Q``,
+the decision is ``C - X < 0``, ``C - Y < 0``, or ``N > S * (started + q)`` with ``q`` the smaller of
+``floor((C - X) / 22)`` and ``floor((C - Y) / 4)``. This is exact because ``ceil(N / S) > k`` holds
+exactly when ``N > S * k``. The division by 22 is a shift and a multiply by the reciprocal of 11,
+exact below 2^22, and a margin of 2^22 or more saturates ``q``, as does any ``q`` beyond 17 bits,
+since no frame has that many slices.
 
 ===== =============================================================================
 Stage Registers
@@ -168,14 +168,14 @@ refuses a count (``a_count_never_blocked``).
 Decision
 ~~~~~~~~
 
-Stage two holds a capped macroblock ``n >= 16`` of a frame that is not yet reduced until the
-head of the decision queue carries its job slot and address. The head is then taken with the
-macroblock. Once a macroblock is reduced, the slot's reached flag is set, later macroblocks of
-the frame are reduced without a decision, and the decisions still queued for the frame become
-stale. A head is stale when its slot differs from the slot of the last macroblock that left
-stage two, or when its address is below that macroblock's address plus one, and a stale head is
-dropped in any cycle, so the queue also empties after the last frame. The reached flag of a slot clears when macroblock 0 of the slot's next
-frame leaves stage two, so ``alr_nal`` reads it for the frame's report status.
+Stage two holds a capped macroblock ``n >= 16`` of a frame that is not yet reduced until the head of
+the decision queue carries its job slot and address. The head is then taken with the macroblock.
+Once a macroblock is reduced, the slot's reached flag is set, later macroblocks of the frame are
+reduced without a decision, and the decisions still queued for the frame become stale. A head is
+stale when its slot differs from the slot of the last macroblock that left stage two, or when its
+address is below that macroblock's address plus one, and a stale head is dropped in any cycle, so
+the queue also empties after the last frame. The reached flag of a slot clears when macroblock 0 of
+the slot's next frame leaves stage two, so ``alr_nal`` reads it for the frame's report status.
 
 ======================= =======================================================================
 Register                Meaning
@@ -201,15 +201,14 @@ macroblock ``n >= 16`` of a frame not yet reduced has not reached the head. The 
 ``cap_wait`` in ``alr_rc``. It is simulation only and is observed by the testbenches.
 
 The unit is in steady state for macroblock ``n`` when ``n >= 32`` (the count of ``j >= 16``) and
-``alr_nal`` has taken every item that ``alr_cabac`` offered since macroblock ``j`` left
-``alr_rc``, that is ``out_valid`` was never high with ``out_ready`` low at the top level. In
-steady state ``cap_wait`` must stay low. Outside it a wait is allowed: the first 32 macroblocks
-of a frame may reach stage two before the first counts of the frame, and a full ring, a slow
-AXI write port or a slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the
-ring nor the AXI port, so the rule can only be checked at the top level, from ``cap_wait`` and
-the top-level wires ``out_valid`` and ``out_ready``, and it is not an assertion inside the unit.
-The top-level testbench does not check it yet. A count never needs more than 11 cycles in the unit, so a wait in steady state means
-that more than 16 macroblocks sat between ``alr_rc`` and the count.
+``alr_nal`` has taken every item that ``alr_cabac`` offered since macroblock ``j`` left ``alr_rc``,
+that is ``out_valid`` was never high with ``out_ready`` low at the top level. In steady state
+``cap_wait`` must stay low. Outside it a wait is allowed: the first 32 macroblocks of a frame may
+reach stage two before the first counts of the frame, and a full ring, a slow AXI write port or a
+slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the ring nor the AXI port,
+so the rule can only be checked at the top level, from ``cap_wait`` and the top-level wires
+``out_valid`` and ``out_ready``, and it is not an assertion inside the unit. The top-level testbench
+does not check it yet.
 
 Fork
 ----
@@ -223,21 +222,22 @@ other. With both loops ready the unit passes one macroblock per cycle.
 Clock enable
 ------------
 
-``o_busy`` is high in a cycle in which the unit has work: a macroblock is taken, moves from
-stage one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum
-is pushed, the row QP engine starts or runs, a stream count is taken, a count stage holds a
-count, a decision moves into the empty head register, or a stale head is dropped. A bit count of a job with RC_ENABLE 0 and a stream count
-that is dropped open the clock for their cycle and change no register. A macroblock that waits
-for its row QP or its count, and a head that waits for the loops, keep the clock off. Datapath registers load only with the handshake or
-stage valid that brings their operands.
+``o_busy`` is high in a cycle in which the unit has work: a macroblock is taken, moves from stage
+one to two or into the fork queue, a loop takes the head, a bit count arrives, a row sum is pushed,
+the row QP engine starts or runs, a stream count is taken, a count stage holds a count, a decision
+moves into the empty head register, or a stale head is dropped. A bit count of a job with RC_ENABLE
+0 and a stream count that is dropped open the clock for their cycle and change no register. A
+macroblock that waits for its row QP or its count, and a head that waits for the loops, keep the
+clock off. Datapath registers load only with the handshake or stage valid that brings their
+operands.
 
 Abort and reset
 ---------------
 
-``i_flush`` and reset empty both stages and all three queues, stop the row QP engine and the
-count stages, and clear the taken flags, the count position and the reached flags. A macroblock that only one loop has taken is dropped with
-the rest. ``o_mb_ready``, ``o_fd_valid`` and ``o_chroma_valid`` are low while ``i_rst_n`` is low,
-and ``o_mb_ready`` is also low during a flush.
+``i_flush`` and reset empty both stages and all three queues, stop the row QP engine and the count
+stages, and clear the taken flags, the count position and the reached flags. A macroblock that only
+one loop has taken is dropped with the rest. ``o_mb_ready``, ``o_fd_valid`` and ``o_chroma_valid``
+are low while ``i_rst_n`` is low, and ``o_mb_ready`` is also low during a flush.
 
 Assertions
 ----------
@@ -309,19 +309,18 @@ reset drops the frame being sent and the bits still to come. Reset is released i
 which the first macroblock of a frame is offered, and the testbench checks that it is taken.
 
 Every macroblock also gets a stream count, sent on ``i_cap`` after both loops have taken the
-macroblock, in coding order, with the stalls and pauses of the bit counts and with valid held
-until ready. The bytes grow by a random step with rare jumps, the tail is 0 at a slice end and
-otherwise small, and the excess is mostly a negative multiple of the bytes and sometimes a
-positive value below 2^20. In one frame of five the counts also take extreme values: bytes near
-2^32, any 32-bit tail and any 40-bit excess. A capped frame gets a cap chosen from the bounds of
-its own counts: the largest ``max(BX, BG)`` up to a random macroblock, one less, up to 40 more,
-the bound of a random macroblock, the push floor of the frame, above every bound, or a small
-random value. Half of the capped frames have slices of one to four macroblocks. The expected reduction of
-every macroblock comes from ``dv/unit/rc/cap_dpi.c``, which computes ``BX``, ``BG`` and the
-floor as the encoding rules write them, with ``Q`` counted over the slice starts, and the
-testbench applies the lag and stickiness. Each loop checks the ``reduced`` flag and QP 51 of
-every descriptor, and at the release of each frame's last macroblock the testbench checks the
-slot's ``o_cap_reached`` against the frame.
+macroblock, in coding order, with the stalls and pauses of the bit counts and with valid held until
+ready. The bytes grow by a random step with rare jumps, the tail is 0 at a slice end and otherwise
+small, and the excess is mostly a negative multiple of the bytes and sometimes a positive value
+below 2^20. In one frame of five the counts also take extreme values: bytes near 2^32, any 32-bit
+tail and any 40-bit excess. A capped frame gets a cap chosen from the bounds of its own counts: the
+largest ``max(BX, BG)`` up to a random macroblock, one less, up to 40 more, the bound of a random
+macroblock, the push floor of the frame, above every bound, or a small random value. Half of the
+capped frames have slices of one to four macroblocks. The expected reduction of every macroblock
+comes from ``dv/unit/rc/cap_dpi.c``, which computes ``BX``, ``BG`` and the floor as the encoding
+rules write them, with ``Q`` counted over the slice starts, and the testbench applies the lag and
+stickiness. Each loop checks the ``reduced`` flag and QP 51 of every descriptor, and at the release
+of each frame's last macroblock the testbench checks the slot's ``o_cap_reached`` against the frame.
 
 In the steady phase, 12 capped frames run with both loops stalled 80% of the cycles and every
 count sent in the cycle after its macroblock has left, and any cycle with ``cap_wait`` high
