@@ -799,7 +799,8 @@ module alr_rc
   // decision and stickiness
   assign two_sticky = reached_r[two_mb_r.pos.job];
   assign two_cap_ready = !two_capped_r || !two_lagged_r || two_sticky || flag_match;
-  assign two_reduced = two_capped_r && two_lagged_r && (two_sticky || (flag_match && flag_head_r.reduce));
+  assign two_reduced = two_capped_r && two_lagged_r
+      && (two_sticky || (flag_match && flag_head_r.reduce));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -821,7 +822,8 @@ module alr_rc
   assign unused_cap = ^flag_count;
 
   assign o_idle = !one_valid_r && !two_valid_r && (count == '0) && !sums_push_r
-      && (sums_count == '0) && (stage_valid_r == '0) && (cap_valid_r == '0) && !queue_valid && !flag_valid_r;
+      && (sums_count == '0) && (stage_valid_r == '0) && (cap_valid_r == '0) && !queue_valid
+      && !flag_valid_r;
 
   // the clock stops while a macroblock waits for a row count, a stream count or both loops
   assign o_busy = (i_mb_valid && o_mb_ready) || one_advance || two_advance || fd_fire

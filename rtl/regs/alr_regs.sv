@@ -743,7 +743,8 @@ module alr_regs
   else $error("ring read pointer %0d beyond ring size %0d", ring_rdptr_r, ring_size_r);
 
   a_push_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_commit |-> !job_bad_r && !slices_bad && !floor_bad && !flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_commit |-> !job_bad_r && !slices_bad && !floor_bad && !flush)
   else $error("invalid job queued");
 `endif
 
