@@ -47,6 +47,9 @@ module alr_fd
 
   localparam int unsigned TAGS = 2 ** TAG_W;
 
+  // a reduced macroblock is Intra 16x16 DC whatever the coarse decision
+  loop_mb_t                                                          coded_mb;
+
   // loaded macroblocks
   logic          [      ENTRIES-1:0]                                 loaded;
   logic          [      ENTRY_W-1:0]                                 head;
@@ -143,6 +146,14 @@ module alr_fd
   logic          [       COST_W-1:0]                                 cost;
   blk_pix_t                                                          quad_src;
 
+  always_comb begin
+    coded_mb = i_mb;
+    if (i_mb.reduced) begin
+      coded_mb.cd.i16      = 1'b1;
+      coded_mb.cd.i16_mode = I16_DC;
+    end
+  end
+
   alr_fd_fetch u_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -150,7 +161,7 @@ module alr_fd
       .i_jobs           (i_jobs),
       .i_mb_valid       (i_mb_valid),
       .o_mb_ready       (o_mb_ready),
-      .i_mb             (i_mb),
+      .i_mb             (coded_mb),
       .o_rb_valid       (o_rb_valid),
       .i_rb_ready       (i_rb_ready),
       .o_rb_addr        (o_rb_addr),
@@ -587,6 +598,13 @@ module alr_fd
   a_pred_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pred_valid == pred8_valid)
   else $error("prediction out of step with its candidate");
+
+  a_reduced_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_rec_done_valid && i_rec_done.written && zero_r[i_rec_done.written_tag]
+    |-> info_r[i_rec_done.written_tag].i16 && (info_r[i_rec_done.written_tag].i16_mode == I16_DC)
+      && (nonzero_r[i_rec_done.written_tag] == '0))
+  else $error("reduced macroblock recorded other than as Intra 16x16 DC without residual");
 
   a_fresh_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
