@@ -208,7 +208,8 @@ reach stage two before the first counts of the frame, and a full ring, a slow AX
 slice header in ``alr_nal`` hold the counts back. ``alr_rc`` sees neither the ring nor the AXI port,
 so the rule can only be checked at the top level, from ``cap_wait`` and the top-level wires
 ``out_valid`` and ``out_ready``, and it is not an assertion inside the unit. The top-level testbench
-does not check it yet.
+checks it in every case and prints the cycles that ``alr_rc`` waited for counts (0 in every case
+of ``top.cap`` and ``top.basic``).
 
 Fork
 ----

@@ -376,6 +376,45 @@ module tb_top;
     $error("%s: %s", case_name, text);
   endfunction
 
+  // byte cap lag: in steady state alr_rc never waits for the count of macroblock n - 16
+  longint unsigned cap_left_cycle   [int unsigned];
+  longint unsigned cap_stall_cycle;
+  longint unsigned cap_wait_cycles;
+  longint unsigned cap_steady_waits;
+  int unsigned     cap_key;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_left_cycle.delete();
+      cap_stall_cycle <= 0;
+    end else begin
+      if (u_dut.out_valid && !u_dut.out_ready) cap_stall_cycle <= cycle;
+      if ((u_dut.fd_mb_valid && u_dut.fd_mb_ready)
+          || (u_dut.chroma_mb_valid && u_dut.chroma_mb_ready)) begin
+        cap_key                 = {u_dut.loop_mb.cd.pos.job, u_dut.loop_mb.cd.pos.mb_addr};
+        cap_left_cycle[cap_key] = cycle;
+      end
+      if (u_dut.u_rc.cap_wait && !u_dut.flush) begin
+        cap_wait_cycles++;
+        if (u_dut.u_rc.two_mb_r.pos.mb_addr >= 32) begin
+          cap_key = {u_dut.u_rc.two_mb_r.pos.job, u_dut.u_rc.two_mb_r.pos.mb_addr - 17'd16};
+          if (cap_left_cycle.exists(cap_key) && cap_stall_cycle < cap_left_cycle[cap_key]) begin
+            cap_steady_waits++;
+            fail($sformatf(
+                 "alr_rc waits in steady state for the count of macroblock %0d",
+                 u_dut.u_rc.two_mb_r.pos.mb_addr - 17'd16
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("alr_rc waited %0d cycles for stream counts, %0d of them in steady state",
+             cap_wait_cycles, cap_steady_waits);
+  end
+
   // waits that end early on a reset
   task automatic wait_cycles(int unsigned cycles);
     for (int unsigned i = 0; i < cycles && !reset_hit; i++) begin
