@@ -85,6 +85,15 @@ tag before its own. A committed bit for each block of each tag is set by the com
 ``alr_rec`` and cleared when the tag is reopened. After a reset or flush the tag before the
 first one counts as complete.
 
+When no macroblock is open, the oldest loaded one also waits until every loaded macroblock
+behind it in the intake has a free slot. On a frame bound by entropy coding ``alr_se`` frees
+one slot for each macroblock it codes, and a macroblock opened on each freed slot would run
+alone, at twice the loop time of the interlace. Held back, the intake's macroblocks open
+together and run interlaced. The wait cannot block ``alr_se``, because a slot that is not free
+holds an older macroblock whose luma and chroma parts are both written, which ``alr_se`` codes
+without help from the loop. While a macroblock is open, the next one opens as soon as its own
+slot is free.
+
 A block is ready when every block it reads has committed. A commit counts in the cycle of its
 report, and the reported pixels are passed straight to the reference selection, so a waiting
 block starts in the report cycle.
@@ -253,8 +262,8 @@ for reconstruction.
 
 ``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
 cycles of writes. The interlace needs the coefficient slots of both open macroblocks. When
-``alr_se`` frees one slot at a time (an entropy-bound frame), the second macroblock cannot
-open and every macroblock runs alone.
+``alr_se`` frees one slot at a time (an entropy-bound frame), the loop holds its macroblocks
+back until the intake's macroblocks all have slots (see Open macroblocks).
 
 Measured cycles
 ---------------

@@ -97,6 +97,7 @@ module alr_fd
   logic                                                              sched_idle;
   logic                                                              sched_busy;
   logic          [  COEF_SLOT_W-1:0]                                 slot_r;
+  logic          [      ENTRIES-1:0]                                 slots_free;
 
   // committed blocks and records of the open macroblocks, by tag
   pix8_t         [         TAGS-1:0][            3:0]                right_r;
@@ -195,7 +196,7 @@ module alr_fd
       .i_entry_i16       (entry_i16),
       .i_entry_avail_a   (entry_avail_a),
       .i_entry_cand_count(entry_count),
-      .i_slot_free       (i_coef_slot_free[slot_r]),
+      .i_slot_free       (slots_free),
       .o_open            (open),
       .o_open_entry      (open_entry),
       .o_open_tag        (open_tag),
@@ -493,6 +494,18 @@ module alr_fd
         o_blk.src  <= slot_src_r[load_slot];
         o_blk.pred <= load_fresh ? pred8 : cand_pred_r[load_slot][load_index];
       end
+    end
+  end
+
+  // coefficient slots of the next macroblocks to open
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      logic [COEF_SLOT_W:0] slot;
+      slot = {1'b0, slot_r} + (COEF_SLOT_W + 1)'(j);
+      if (32'(slot) >= COEF_SLOTS) begin
+        slot = slot - (COEF_SLOT_W + 1)'(COEF_SLOTS);
+      end
+      slots_free[j] = i_coef_slot_free[slot[COEF_SLOT_W-1:0]];
     end
   end
 

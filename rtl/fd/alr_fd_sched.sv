@@ -16,7 +16,7 @@ module alr_fd_sched
     input  logic [ENTRIES-1:0]           i_entry_i16,
     input  logic [ENTRIES-1:0]           i_entry_avail_a,
     input  logic [ENTRIES-1:0][3:0][2:0] i_entry_cand_count,
-    input  logic                         i_slot_free,
+    input  logic [ENTRIES-1:0]           i_slot_free,
     output logic                         o_open,
     output logic [ENTRY_W-1:0]           o_open_entry,
     output logic [  TAG_W-1:0]           o_open_tag,
@@ -139,6 +139,7 @@ module alr_fd_sched
   logic                                         slot_avail;
   logic                                         can_setup;
   logic                                         can_open;
+  logic                                         group_free;
   logic                                         open_index;
   cand_tag_t                                    cost_tag;
   logic                                         cost_wins;
@@ -156,6 +157,16 @@ module alr_fd_sched
 
   function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry);
     return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_plus(input logic [ENTRY_W-1:0] entry,
+                                                    input int unsigned step);
+    logic [ENTRY_W-1:0] result;
+    result = entry;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (32'(k) < step) result = entry_after(result);
+    end
+    return result;
   endfunction
 
   // commits of this cycle count at once, so a block waiting on them starts without a bubble
@@ -217,10 +228,22 @@ module alr_fd_sched
   assign o_setup_i16 = mb_i16_r[pick];
   assign o_setup_slot = free_slot;
 
+  // an empty loop waits until every loaded macroblock behind the first has its slot too
+  // when alr_se frees slots one at a time, macroblocks opened on each free slot would run alone,
+  // so the loop collects them and runs them interlaced instead
+  always_comb begin
+    group_free = 1'b1;
+    for (int j = 1; j < ENTRIES; j++) begin
+      if (i_loaded[entry_plus(open_ptr_r, j)] && !i_slot_free[j]) begin
+        group_free = 1'b0;
+      end
+    end
+  end
+
   // the next loaded macroblock opens into whichever context is free
   assign open_index = mb_valid_r[old_r] ? !old_r : old_r;
-  assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free
-      && !pending_r[next_tag_r];
+  assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free[0]
+      && !pending_r[next_tag_r] && ((mb_valid_r != '0) || group_free);
   assign o_open = can_open;
   assign o_open_entry = open_ptr_r;
   assign o_open_tag = next_tag_r;

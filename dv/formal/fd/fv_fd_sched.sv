@@ -20,7 +20,7 @@ module fv_fd_sched
     input logic                    i_load_i16,
     input logic                    i_load_avail_a,
     input logic [        3:0][2:0] i_load_count,
-    input logic                    i_slot_free,
+    input logic [ENTRIES-1:0]      i_slot_free,
     input logic                    i_port_free,
     input logic [COST_FV-1:0]      i_cost,
     input logic                    i_commit_valid,
@@ -265,7 +265,7 @@ module fv_fd_sched
     end
     // every wait ends within FAIR cycles
     if (port_wait_r >= 3'(FAIR)) assume (i_port_free);
-    if (slot_wait_r >= 3'(FAIR)) assume (i_slot_free);
+    if (slot_wait_r >= 3'(FAIR)) assume (i_slot_free == '1);
     if (commit_wait_r >= 3'(FAIR)) assume (i_commit_valid);
     if (written_wait_r >= 3'(FAIR)) assume (i_written_valid);
   end
@@ -351,7 +351,7 @@ module fv_fd_sched
 
       // bounded waits of the environment
       port_wait_r <= i_port_free ? '0 : port_wait_r + 1'b1;
-      slot_wait_r <= i_slot_free ? '0 : slot_wait_r + 1'b1;
+      slot_wait_r <= (i_slot_free == '1) ? '0 : slot_wait_r + 1'b1;
       commit_wait_r  <= (i_commit_valid || (decided_r & ~committed_r) == '0) ? '0
                                                                            : commit_wait_r + 1'b1;
       written_wait_r <= (i_written_valid || !written_due()) ? '0 : written_wait_r + 1'b1;
