@@ -285,8 +285,13 @@ Loop time           Cycles between consecutive ``luma_info_valid`` pulses (a mac
                     macroblock of a frame counts only when the frame started before the previous
                     macroblock left the loop. The table gives the average and the maximum per frame.
 Slot wait           Cycles in which the loop holds a macroblock (``fd_mb_valid`` and
-                    ``fd_mb_ready`` transfers ahead of ``luma_info_valid`` pulses) while
-                    ``coef_luma_free`` is low for the slot of the oldest one
+                    ``fd_mb_ready`` transfers ahead of ``luma_info_valid`` pulses) and waits for a
+                    coefficient slot. That is the case when ``coef_luma_free`` is low for the slot
+                    of the oldest one, or when it is low for the slot of another one while
+                    ``unit_busy`` of alr_fd and alr_rec are both low. The second case is an empty
+                    loop that holds back its macroblocks until their slots are free (see Fine
+                    decision, Open macroblocks). A newer macroblock that waits for its slot while
+                    an older one is in work does not count, because the loop is working.
 Frame window        From the later of the frame's start (``start_valid`` and ``start_ready``) and
                     the previous report (``report_valid``) to its own report
 End-to-end          Frame window divided by the frame's macroblocks

@@ -122,12 +122,20 @@ module tb_top_meter
           enabled_at_start[i_start_frame.job] = enabled_total;
         end
 
-        // macroblocks leaving the loop, less the wait for a coefficient slot
+        // macroblocks leaving the loop, less the wait for coefficient slots
         if (i_fd_mb_valid && i_fd_mb_ready) begin
           loop_accepted++;
         end
-        if (loop_accepted > info_count && !i_coef_luma_free[info_count%COEF_SLOTS]) begin
-          wait_since_info++;
+        if (loop_accepted > info_count) begin
+          bit waiting;
+          waiting = !i_coef_luma_free[info_count%COEF_SLOTS];
+          // an idle loop also waits while it collects the slots of the macroblocks it holds
+          if (!i_unit_busy[UNIT_FD] && !i_unit_busy[UNIT_REC]) begin
+            for (longint unsigned k = info_count + 1; k < loop_accepted; k++) begin
+              if (!i_coef_luma_free[k%COEF_SLOTS]) waiting = 1'b1;
+            end
+          end
+          if (waiting) wait_since_info++;
         end
 
         // fd and rec cycles go to the macroblock that leaves the loop next
