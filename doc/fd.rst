@@ -13,8 +13,12 @@ The schedule follows the interlaced block reordering and the probability-based r
 of the 4320p60 H.264/AVC intra-frame encoder chip paper, Section II. Two neighbouring
 macroblocks are open at a time and their 8x8 blocks are issued by readiness, so that fine
 decision of one block overlaps reconstruction of another. Reconstruction of a block starts on
-its first candidate as soon as that prediction exists and restarts when a later candidate
-costs less. The datapath predicts and costs one candidate per cycle, all 64 samples at once.
+its first candidate as soon as that prediction exists. A restart does not wait for the cost
+that calls for it. Every later candidate enters ``alr_rec`` one cycle after the one before it,
+so when a later candidate costs less its reconstruction is already under way, and the decision
+only selects which result commits. The cost pipeline is eight cycles deep and a restart after
+the cost would add that to every block whose later candidate wins (see Budget). The datapath
+predicts and costs one candidate per cycle, all 64 samples at once.
 
 ======================== ==================================================================
 Module                   Contents
@@ -24,7 +28,7 @@ Module                   Contents
 ``alr_fd_fetch``         Macroblock intake (three entries), source and top-line reads, row
                          release
 ``alr_fd_sched``         Open macroblocks, block choice, commit scoreboard, candidate issue,
-                         cost comparison, restarts and decisions, port arbitration
+                         cost comparison, runs and decisions, port arbitration
 ``alr_fd_ref``           Intra 8x8 reference filtering, three-tap and two-tap values, DC
 ``alr_fd_pred8``         Intra 8x8 prediction of one mode
 ``alr_fd_pred16``        Intra 16x16 prediction, one quadrant per cycle
@@ -137,27 +141,30 @@ S           References and predicted mode selected and registered, source and ca
 S+1, S+2    Reference filtering (``alr_fd_ref``)
 S+3+i       Candidate i issued to ``alr_fd_pred8``
 S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
-            Candidate 0 is loaded onto the port in this cycle when the port is free
+            Candidate i is loaded onto the port in this cycle when the port is free and every
+            earlier candidate has been loaded
 S+12+i      Cost of candidate i
 =========== =====================================================================================
 
-A cost replaces the slot's best only when it is strictly lower, so a tie keeps the earlier
-candidate. A new best from candidate 1, 2 or 3 marks a restart, and the block's run is sent
-again with the stored prediction of the new best. Runs not yet sent are merged, so only the
-latest best is sent. With the last cost the block is decided: its mode,
+Every candidate is sent to ``alr_rec`` as a run, in rank order, with its rank in ``cand``. A
+candidate that cannot be loaded in its prediction cycle waits in the slot and is sent later
+from the stored prediction. A cost replaces the slot's best only when it is strictly lower, so
+a tie keeps the earlier candidate. With the last cost the block is decided: its mode,
 ``prev_intra8x8_pred_mode_flag`` and ``rem_intra8x8_pred_mode`` go to the record, and a
-decision (``REC_COMMIT``) is sent once the run of the winner has been loaded. ``alr_rec``
-commits the latest run of a decided block, so a loser's pixels, levels and syntax never leave
-it, and ``alr_fd`` reads a block only after its commit report.
+decision (``REC_COMMIT``) with the winner's rank is sent once every run of the block has been
+loaded. ``alr_rec`` commits only the winner's result and drops the others, so a loser's
+pixels, levels and syntax never leave it, and ``alr_fd`` reads a block only after its commit
+report.
 
 Transfers
 ~~~~~~~~~
 
 One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
-priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot (slot 0 first), and the
-first candidate of a block straight from the predictor. A first candidate that finds the port
-busy waits in its slot as a run. Decisions go ahead of runs because ``alr_rec`` stops its
-pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline).
+priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot (slot 0 first), and a
+candidate straight from the predictor. Decisions go ahead of runs because ``alr_rec`` stops its
+pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
+decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
+after its block's decision as undecided again.
 
 Intra 16x16
 ~~~~~~~~~~~
@@ -236,34 +243,33 @@ Budget
 ------
 
 The round trip from the setup of a block to the setup of the next block that reads it follows
-from the unit latencies. The first candidate is offered to ``alr_rec`` at S+5, a run is
-committed 15 cycles after it is offered and reported one cycle later, and the dependent block
-is set up in the report cycle. A restart to candidate i is offered at S+14+i.
+from the unit latencies. Candidate i is offered to ``alr_rec`` at S+5+i, a run is committed 15
+cycles after it is offered and reported one cycle later, and the dependent block is set up in
+the report cycle. The last cost of a block with four candidates arrives at S+15, and its
+decision is offered at S+17, three cycles before the first result reaches the output stage of
+``alr_rec``.
 
 =================================== =========== ==============================================
 Case                                Cycles      Derivation
 =================================== =========== ==============================================
-Round trip, candidate 0 wins        21          5 + 16
-Round trip, candidate i wins        30 + i      14 + i + 16
-Intra 8x8 in the interlace          42 to 66    two round trips per macroblock
-Intra 8x8 alone                     84 to 132   four round trips per macroblock
+Round trip, candidate i wins        21 + i      5 + i + 16
+Intra 8x8 in the interlace          42 to 48    two round trips per macroblock
+Intra 8x8 alone                     84 to 96    four round trips per macroblock
 Intra 16x16 to the next block 0     38          quadrant 1 reported
 Intra 16x16 to the next 16x16       46          quadrant 3 reported
-Intra 16x16, then Intra 8x8 alone   122 to 170  38 plus four round trips, for the pair
+Intra 16x16, then Intra 8x8 alone   122 to 134  38 plus four round trips, for the pair
 =================================== =========== ==============================================
 
-An Intra 8x8 macroblock in the interlace is at most 66 cycles even when the fourth candidate
-wins every block, and a frame that alternates the types averages 61 cycles when the first
-candidates win. An Intra 8x8 macroblock without a partner (between Intra 16x16 macroblocks,
-at the end of a slice or in a frame one or two macroblocks wide) needs 84 cycles when the first
-candidates win and up to 132 when the fourth win. These cases miss the 96-cycle limit of the
-specification, because a restart waits eight cycles for the cost of its candidate and sixteen
-for reconstruction.
+An Intra 8x8 macroblock is at most 48 cycles in the interlace and at most 96 without a partner
+(between Intra 16x16 macroblocks, at the end of a slice or in a frame one or two macroblocks
+wide), whichever candidates win. A frame that alternates the types averages 61 to 67 cycles
+per macroblock, and meets the 64 of the specification only when the winners' ranks average
+at most 1.5 (counted from 0). A port cycle taken by another transfer, a commit that waits for
+the coefficient writer and a top-line commit that waits for ``alr_nbr`` each add to these
+figures.
 
 ``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
-cycles of writes. The interlace needs the coefficient slots of both open macroblocks. When
-``alr_se`` frees one slot at a time (an entropy-bound frame), the loop holds its macroblocks
-back until the intake's macroblocks all have slots (see Open macroblocks).
+cycles of writes.
 
 Measured cycles
 ---------------
@@ -360,8 +366,8 @@ Assertion                      Checks
 ============================== ========================================================================
 ``a_read_after_commit``        A setup takes only a block whose readiness holds (the independent check
                                is ``a_loop_read_after_commit`` in the loop test and the proof)
-``a_lowest_cost``              A decision names the last run sent for its block, which has the lowest
-                               cost, the earliest on a tie, among all candidates of the block
+``a_lowest_cost``              A decision follows every run of its block and names the candidate with
+                               the lowest cost, the earliest on a tie, among all candidates of the block
 ``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
 ``a_issue_free``               References never arrive while another block's candidates are issued
 ``a_refs_expected``            The reference filter stays in step with the setups
@@ -396,8 +402,9 @@ passed on this tree.
 Task                Depth   Property
 =================== ======= =========================================================================
 ``safety``          36      Every setup reads only committed blocks, with the table above. Every
-                            decision names the last run sent for its block, whose candidate has the
-                            lowest cost of the block, the earliest on a tie, after every cost came in
+                            decision follows every run of its block and names the candidate with
+                            the lowest cost of the block, the earliest on a tie, after every cost
+                            came in
 ``bound_any``       52      A block is decided within 36 cycles of its setup, and the next block of
                             the oldest open macroblock is set up within 42 cycles of having every
                             block it reads committed
@@ -439,8 +446,8 @@ partner. quadrants 64x64 at QP 51 contains blocks won by the fourth candidate ri
 that the fourth candidate also won. The test fails unless every candidate position wins some
 block. After the timing pass every frame runs again as one stream, with random stalls on every
 port and random slot release, random initial state, a flush and a reset. Each of the two
-aborts waits until a restart run has been loaded, so it falls while the restart is in
-``alr_rec``, and the frames after it must still match the model.
+aborts waits until the run of a later candidate has been loaded, so it falls while that run
+is in ``alr_rec``, and the frames after it must still match the model.
 
 The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
 setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to

@@ -47,7 +47,8 @@ Blocks and runs
 
 A transfer on the block port is either a run (``REC_RUN``), which carries the source and the
 prediction of one candidate of one block, or a decision (``REC_COMMIT``), which names a block
-whose last run is the winner. A run with ``final_run`` set is its block's winner already, and
+and the rank of its winner. In the loop every candidate of a block arrives as a run, in rank
+order, ahead of the decision. A run with ``final_run`` set is its block's winner already, and
 no decision follows it. A run is accepted only when the pipeline advances, and a decision is
 accepted in any cycle.
 
@@ -56,6 +57,7 @@ accepted in any cycle.
 =================== ===========================================================================
 ``op``              ``REC_RUN`` or ``REC_COMMIT``
 ``final_run``       The run is the winner of its block
+``cand``            Rank of the run's candidate, or of the winner in a decision
 ``tag``             Open macroblock the block belongs to (0 to 3)
 ``blk``             8x8 block, or Intra 16x16 quadrant, in raster order
 ``i16``             Intra 16x16 quadrant
@@ -66,11 +68,12 @@ accepted in any cycle.
 ``src``, ``pred``   8x8 source and prediction, ``[y][x]`` with (0, 0) in the low byte
 =================== ===========================================================================
 
-Every accepted run gets the next value of a 5-bit run id, and the run table records, for each
-tag and block, the id of the latest run and whether that run is decided. A run clears the
-decided flag unless it is final, and a decision sets it. When a result reaches the output
-stage, it is dropped if its id is no longer the latest of its block, because a later candidate
-restarted the block. It waits if its block is not decided yet. Otherwise it commits. A loser's
+Every accepted run gets the next value of a 5-bit run id. The run table records the id of the
+latest run of each tag, block and rank, and for each tag and block whether it is decided and
+which rank won. A run clears the decided flag unless it is final, and a final run or a
+decision sets it with its rank. When a result reaches the output stage, it is dropped if its
+id is no longer the latest of its block and rank, or if its block is decided for another rank.
+It waits if its block is not decided yet. Otherwise it commits. A loser's
 levels and pixels therefore never leave the unit. Ids are reused after 32 runs, which is safe
 because at most 16 runs are in flight.
 
@@ -103,10 +106,12 @@ cannot leave: an undecided block, a busy coefficient writer, or a top-line commi
 valid block.
 
 A run reaches the output stage 15 advances after it is accepted. In the loop the last cost of
-a block is known 11 cycles after its first run is offered, and at most two runs can stand
-before its decision, so the decision is taken after at most 14 advances. The output stage
-therefore never waits on an undecided block, and a restart run is never held out by a stall
-that only its own decision could end. The loop test asserts this (``a_decided_in_time``). The wait on an
+a block is known at most 10 cycles after its first run is offered. Its decision then waits
+only for a free port and for the block's own runs, and at most seven runs (three of its own
+block and four of the other block slot) stand before it, each taken by one advance. The
+decision is therefore taken long before the first result of its block has made 15 advances.
+The output stage never waits on an undecided block, and a run is never held out by a stall
+that only its own block's decision could end. The loop test asserts this (``a_decided_in_time``). The wait on an
 undecided block remains for other senders, such as the unit test.
 
 ====== ==================== =========================================================================
@@ -247,14 +252,16 @@ in C from the Encoding rules and the standard (``dv/unit/rec/rec_ref.c``). The f
 macroblocks cover every QP from 0 to 51 for Intra 8x8 and for Intra 16x16, and the rest mix QP
 0, 12, 37 and 51 with random QPs. Residuals include constant +255 and -255, checkerboards of
 both, noise at full range, small noise and zero, and 14 macroblocks are coded as reduced ones
-with no residual. Intra 8x8 blocks come with one to four
-candidate runs, final or followed by a decision, so restarts and dropped results are
-exercised. The testbench checks the reconstruction of every run at stage 14, every coefficient
+with no residual. Intra 8x8 blocks come with one to four candidate runs, final or followed by
+a decision, and the last run is the winner. In macroblocks with an odd address the runs of a
+block carry ranks 0 to 3 and the winner is named by its rank, as in the loop. In the others
+every run carries rank 0, so a later run replaces an earlier one. Both ways of dropping a
+result are therefore exercised. The testbench checks the reconstruction of every run at stage 14, every coefficient
 word, every commit report (the quadrants of an Intra 16x16 macroblock in the order 1, 3, 0, 2)
 and every top-line commit. The top-line port stalls at random, the
 unit runs behind its clock gate, and a flush and a reset arrive in the middle of a
 macroblock. Its last run passed with 2,762 runs, 1,661 commits and 13,288 words checked.
 
 The unit test ``loop`` checks the unit again together with ``alr_fd`` against the reference
-model, with restarts on every candidate position and a flush and a reset while a restart is
-in the pipeline (see Fine decision).
+model, with every candidate position winning and a flush and a reset while the run of a later
+candidate is in the pipeline (see Fine decision).

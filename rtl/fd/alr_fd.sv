@@ -476,6 +476,7 @@ module alr_fd
       tag = load_quad ? quad_tag : slot_tag_r[load_slot];
       o_blk.op                <= load_commit ? REC_COMMIT : REC_RUN;
       o_blk.final_run         <= load_quad;
+      o_blk.cand              <= load_quad ? 2'd0 : load_index;
       o_blk.tag               <= tag;
       o_blk.blk               <= load_quad ? load_index : slot_blk_r[load_slot];
       o_blk.i16               <= load_quad;
@@ -603,8 +604,8 @@ module alr_fd
 
   a_fresh_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    load_fresh |-> pred8_valid && (pred_index == 2'd0) && (pred_slot == load_slot))
-  else $error("first candidate sent without its prediction");
+    load_fresh |-> pred8_valid && (pred_index == load_index) && (pred_slot == load_slot))
+  else $error("candidate sent without its prediction");
 `endif
 
 endmodule

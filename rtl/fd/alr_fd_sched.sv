@@ -118,9 +118,9 @@ module alr_fd_sched
   logic      [     SLOTS-1:0][        2:0]      slot_count_r;
   logic      [     SLOTS-1:0][ COST_W-1:0]      best_cost_r;
   logic      [     SLOTS-1:0][        1:0]      best_index_r;
-  logic      [     SLOTS-1:0]                   run_pending_r;
+  logic      [     SLOTS-1:0][        2:0]      stored_r;
+  logic      [     SLOTS-1:0][        2:0]      sent_r;
   logic      [     SLOTS-1:0]                   decide_pending_r;
-  logic      [     SLOTS-1:0][        1:0]      sent_index_r;
 
   // intra 16x16 macroblock
   whole_e                                       whole_r;
@@ -146,6 +146,8 @@ module alr_fd_sched
   logic      [           1:0]                   final_index;
   logic      [     SLOTS-1:0]                   decide_load;
   logic      [     SLOTS-1:0]                   run_load;
+  logic      [     SLOTS-1:0]                   run_waiting;
+  logic      [     SLOTS-1:0]                   all_sent;
   logic                                         fresh_request;
   logic                                         fresh_load;
   logic      [   ENTRY_W-1:0]                   release_entry;
@@ -265,21 +267,29 @@ module alr_fd_sched
   assign o_decide_slot = cost_tag.slot;
   assign o_decide_index = final_index;
 
-  // port to reconstruction: quadrants, then decisions, then restarts, then first candidates
-  assign fresh_request = cand_valid_r[0] && (cand_tag_r[0].index == 2'd0);
+  // runs waiting in a slot, and slots whose runs are all sent
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      run_waiting[s] = sent_r[s] != stored_r[s];
+      all_sent[s]    = sent_r[s] == slot_count_r[s];
+    end
+  end
 
+  assign fresh_request = cand_valid_r[0] && (sent_r[cand_tag_r[0].slot] == 3'(cand_tag_r[0].index));
+
+  // port to reconstruction: quadrants, then decisions, then stored runs, then fresh predictions
   always_comb begin
     decide_load = '0;
     run_load    = '0;
     fresh_load  = 1'b0;
     if (i_port_free && (whole_r != WHOLE_QUADS)) begin
-      if (decide_pending_r[0] && !run_pending_r[0]) begin
+      if (decide_pending_r[0] && all_sent[0]) begin
         decide_load[0] = 1'b1;
-      end else if (decide_pending_r[1] && !run_pending_r[1]) begin
+      end else if (decide_pending_r[1] && all_sent[1]) begin
         decide_load[1] = 1'b1;
-      end else if (run_pending_r[0]) begin
+      end else if (run_waiting[0]) begin
         run_load[0] = 1'b1;
-      end else if (run_pending_r[1]) begin
+      end else if (run_waiting[1]) begin
         run_load[1] = 1'b1;
       end else if (fresh_request) begin
         fresh_load = 1'b1;
@@ -307,7 +317,17 @@ module alr_fd_sched
       o_load_slot = 1'b0;
     end
   end
-  assign o_load_index = quad_load ? quad_wait_r : (fresh_load ? 2'd0 : best_index_r[o_load_slot]);
+  always_comb begin
+    if (quad_load) begin
+      o_load_index = quad_wait_r;
+    end else if (fresh_load) begin
+      o_load_index = cand_tag_r[0].index;
+    end else if (decide_load != '0) begin
+      o_load_index = best_index_r[o_load_slot];
+    end else begin
+      o_load_index = sent_r[o_load_slot][1:0];
+    end
+  end
 
   // a macroblock leaves the intake with its last setup, or with its last quadrant
   assign release_entry = quad_load ? mb_entry_r[whole_mb_r] : mb_entry_r[pick];
@@ -330,7 +350,8 @@ module alr_fd_sched
       issue_active_r   <= 1'b0;
       cand_valid_r     <= '0;
       slot_busy_r      <= '0;
-      run_pending_r    <= '0;
+      stored_r         <= '0;
+      sent_r           <= '0;
       decide_pending_r <= '0;
       whole_r          <= WHOLE_IDLE;
       quad_r           <= '0;
@@ -366,7 +387,8 @@ module alr_fd_sched
           slot_busy_r[free_slot]      <= 1'b1;
           slot_count_r[free_slot]     <= mb_count_r[pick][mb_blk_r[pick]];
           best_index_r[free_slot]     <= '0;
-          run_pending_r[free_slot]    <= 1'b0;
+          stored_r[free_slot]         <= '0;
+          sent_r[free_slot]           <= '0;
           decide_pending_r[free_slot] <= 1'b0;
           gap_r                       <= mb_count_r[pick][mb_blk_r[pick]] - 1'b1;
           mb_blk_r[pick]              <= mb_blk_r[pick] + 1'b1;
@@ -390,10 +412,16 @@ module alr_fd_sched
       end
       cand_valid_r <= {cand_valid_r[COST_DELAY-2:0], o_cand_valid};
 
-      // transfers
+      // predictions and transfers
+      if (cand_valid_r[0]) begin
+        stored_r[cand_tag_r[0].slot] <= stored_r[cand_tag_r[0].slot] + 1'b1;
+      end
+      if (fresh_load) begin
+        sent_r[cand_tag_r[0].slot] <= sent_r[cand_tag_r[0].slot] + 1'b1;
+      end
       for (int s = 0; s < SLOTS; s++) begin
         if (run_load[s]) begin
-          run_pending_r[s] <= 1'b0;
+          sent_r[s] <= sent_r[s] + 1'b1;
         end
         if (decide_load[s]) begin
           decide_pending_r[s] <= 1'b0;
@@ -406,18 +434,10 @@ module alr_fd_sched
         if (cost_wins) begin
           best_cost_r[cost_tag.slot]  <= i_cost;
           best_index_r[cost_tag.slot] <= cost_tag.index;
-          if (cost_tag.index != 2'd0) begin
-            run_pending_r[cost_tag.slot] <= 1'b1;
-          end
         end
         if (cost_tag.last) begin
           decide_pending_r[cost_tag.slot] <= 1'b1;
         end
-      end
-
-      // first candidate waits for the port
-      if (fresh_request && !fresh_load) begin
-        run_pending_r[cand_tag_r[0].slot] <= 1'b1;
       end
 
       // intra 16x16 quadrants, one launched per cycle while the port keeps up
@@ -478,14 +498,6 @@ module alr_fd_sched
         cand_tag_r[stage] <= cand_tag_r[stage-1];
       end
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (fresh_load && (cand_tag_r[0].slot == SLOT_W'(s))) begin
-        sent_index_r[s] <= 2'd0;
-      end
-      if (run_load[s]) begin
-        sent_index_r[s] <= best_index_r[s];
-      end
-    end
   end
 
   assign o_idle = (mb_valid_r == '0) && (slot_busy_r == '0) && (pending_r == '0)
@@ -505,7 +517,7 @@ module alr_fd_sched
   end
 
   assign o_busy = o_open || wake_r || (ref_valid_r != '0) || issue_active_r
-      || (cand_valid_r != '0) || (run_pending_r != '0) || (decide_pending_r != '0)
+      || (cand_valid_r != '0) || (run_waiting != '0) || (decide_pending_r != '0)
       || (whole_r != WHOLE_IDLE) || quad_ready_r || i_cost_valid || i_refs8_valid
       || i_commit_valid || i_written_valid;
 
@@ -566,8 +578,8 @@ module alr_fd_sched
 
   a_lowest_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_load_commit |-> lowest_ok[o_load_slot] && (sent_index_r[o_load_slot] == best_index_r[o_load_slot]))
-  else $error("decision for a candidate that is not the cheapest or not the last run");
+    o_load_commit |-> lowest_ok[o_load_slot] && all_sent[o_load_slot])
+  else $error("decision for a candidate that is not the cheapest or ahead of a run");
 
   a_issue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

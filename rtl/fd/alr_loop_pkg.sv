@@ -11,10 +11,11 @@ package alr_loop_pkg;
     REC_COMMIT = 1'b1
   } rec_op_e;
 
-  // one block offered to reconstruction, or the decision for a block already offered
+  // one candidate run offered to reconstruction, or the decision naming a block's winner
   typedef struct packed {
     rec_op_e                op;
     logic                   final_run;
+    logic [1:0]             cand;
     logic [TAG_W-1:0]       tag;
     logic [1:0]             blk;
     logic                   i16;

@@ -40,6 +40,7 @@ module alr_rec
   typedef struct packed {
     logic [RUN_ID_W-1:0]        id;
     logic                       final_run;
+    logic [1:0]                 cand;
     logic [TAG_W-1:0]           tag;
     logic [1:0]                 blk;
     logic                       i16;
@@ -56,6 +57,7 @@ module alr_rec
   typedef struct packed {
     logic [RUN_ID_W-1:0]    id;
     logic                   final_run;
+    logic [1:0]             cand;
     logic [TAG_W-1:0]       tag;
     logic [1:0]             blk;
     logic                   i16;
@@ -91,24 +93,25 @@ module alr_rec
   // datapath results
   logic                                                                       fwd_valid;
   blk_coef_t                                                                  fwd_coef;
-  logic       [                7:0][            7:0][   MAG_W-1:0]            fwd_mag;
+  logic       [                7:0][            7:0][MAG_W-1:0]               fwd_mag;
   logic       [                7:0][            7:0]                          fwd_neg;
   logic                                                                       quant_valid;
-  logic       [                7:0][            7:0][   MAG_W-1:0]            quant_mag;
+  logic       [                7:0][            7:0][MAG_W-1:0]               quant_mag;
   logic       [                7:0][            7:0]                          quant_neg;
-  logic       [                7:0][            7:0][   MAG_W-1:0]            deq_mag_in;
+  logic       [                7:0][            7:0][MAG_W-1:0]               deq_mag_in;
   logic       [                7:0][            7:0]                          deq_neg_in;
   logic                                                                       deq_valid;
   blk_coef_t                                                                  deq_level;
-  logic       [                7:0][            7:0][   DEQ_W-1:0]            deq_out;
+  logic       [                7:0][            7:0][DEQ_W-1:0]               deq_out;
   logic                                                                       inv_valid;
   blk_pix_t                                                                   inv_recon;
   blk_pix_t                                                                   deq_pred_in;
 
   // run table
   logic       [       RUN_ID_W-1:0]                                           next_id_r;
-  logic       [           TAGS-1:0][            3:0][RUN_ID_W-1:0]            latest_id_r;
+  logic       [           TAGS-1:0][            3:0][      3:0][RUN_ID_W-1:0] latest_id_r;
   logic       [           TAGS-1:0][            3:0]                          decided_r;
+  logic       [           TAGS-1:0][            3:0][      1:0]               winner_r;
 
   // intra 16x16 store and dc path
   i16_state_e                                                                 i16_state_r;
@@ -117,15 +120,15 @@ module alr_rec
   logic       [                1:0]                                           inject_quad_r;
   logic       [                3:0]                                           stored_r;
   meta_t                                                                      i16_meta_r;
-  logic       [                3:0][            7:0][         7:0][MAG_W-1:0] store_mag_r;
-  logic       [                3:0][            7:0][         7:0]            store_neg_r;
+  logic       [                3:0][            7:0][      7:0][   MAG_W-1:0] store_mag_r;
+  logic       [                3:0][            7:0][      7:0]               store_neg_r;
   blk_pix_t   [                3:0]                                           store_pred_r;
   coef_t      [                3:0][            3:0]                          dc_in_r;
   logic                                                                       dc_start_r;
   logic                                                                       dc_ready_r;
   logic                                                                       dc_valid;
   coef_t      [                3:0][            3:0]                          dc_level;
-  logic       [                3:0][            3:0][   DEQ_W-1:0]            dc_dcy;
+  logic       [                3:0][            3:0][DEQ_W-1:0]               dc_dcy;
   logic                                                                       i16_accept;
 
   // output stage
@@ -135,6 +138,7 @@ module alr_rec
   pix8_t                                                                      out_right_r;
   pix8_t                                                                      out_bottom_r;
   logic                                                                       superseded;
+  logic                                                                       lost;
   logic                                                                       decided;
   logic                                                                       writer_ok;
   logic                                                                       nbr_ok;
@@ -176,6 +180,7 @@ module alr_rec
     in_meta           = '0;
     in_meta.id        = next_id_r;
     in_meta.final_run = i_blk.final_run;
+    in_meta.cand      = i_blk.cand;
     in_meta.tag       = i_blk.tag;
     in_meta.blk       = i_blk.blk;
     in_meta.i16       = i_blk.i16;
@@ -210,6 +215,7 @@ module alr_rec
     inject_meta.blk       = inject_quad_r;
     inject_meta.pass2     = 1'b1;
     inject_meta.final_run = 1'b1;
+    inject_meta.cand      = '0;
     for (int sub = 0; sub < 4; sub++) begin
       int unsigned raster;
       raster                    = ZIGZAG4[{inject_quad_r, 2'(sub)}];
@@ -221,7 +227,7 @@ module alr_rec
             dc_dcy[2*32'(inject_quad_r[1])+sub_y][2*32'(inject_quad_r[0])+sub_x];
       end
     end
-    inject_meta.id = latest_id_r[i16_meta_r.tag][inject_quad_r];
+    inject_meta.id = latest_id_r[i16_meta_r.tag][inject_quad_r][0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -327,19 +333,24 @@ module alr_rec
     if (!i_rst_n || i_flush) begin
       next_id_r <= '0;
       decided_r <= '0;
+      winner_r  <= '0;
       for (int tag = 0; tag < TAGS; tag++) begin
         for (int blk = 0; blk < 4; blk++) begin
-          latest_id_r[tag][blk] <= '0;
+          for (int cand = 0; cand < 4; cand++) begin
+            latest_id_r[tag][blk][cand] <= '0;
+          end
         end
       end
     end else begin
       if (run_fire) begin
-        next_id_r                         <= next_id_r + 1'b1;
-        latest_id_r[i_blk.tag][i_blk.blk] <= next_id_r;
-        decided_r[i_blk.tag][i_blk.blk]   <= i_blk.final_run;
+        next_id_r                                     <= next_id_r + 1'b1;
+        latest_id_r[i_blk.tag][i_blk.blk][i_blk.cand] <= next_id_r;
+        decided_r[i_blk.tag][i_blk.blk]               <= i_blk.final_run;
+        winner_r[i_blk.tag][i_blk.blk]                <= i_blk.cand;
       end
       if (commit_fire) begin
         decided_r[i_blk.tag][i_blk.blk] <= 1'b1;
+        winner_r[i_blk.tag][i_blk.blk]  <= i_blk.cand;
       end
     end
   end
@@ -442,16 +453,19 @@ module alr_rec
       .o_dcy  (dc_dcy)
   );
 
-  // output stage
-  assign superseded = (latest_id_r[out_meta_r.tag][out_meta_r.blk] != out_meta_r.id);
-  assign decided    = out_meta_r.final_run || decided_r[out_meta_r.tag][out_meta_r.blk];
-  assign writer_ok  = !wr_active_r || (wr_count_r == 3'd7);
-  assign out_last   = out_meta_r.blk == (out_meta_r.i16 ? 2'd2 : 2'd3);
-  assign nbr_ok     = !out_last || !nbr_valid_r;
+  // output stage, where a later run of the same candidate or another decided winner drops a result
+  assign lost = !out_meta_r.final_run && decided_r[out_meta_r.tag][out_meta_r.blk]
+      && (winner_r[out_meta_r.tag][out_meta_r.blk] != out_meta_r.cand);
+  assign superseded = (latest_id_r[out_meta_r.tag][out_meta_r.blk][out_meta_r.cand] != out_meta_r.id)
+      || lost;
+  assign decided = out_meta_r.final_run || decided_r[out_meta_r.tag][out_meta_r.blk];
+  assign writer_ok = !wr_active_r || (wr_count_r == 3'd7);
+  assign out_last = out_meta_r.blk == (out_meta_r.i16 ? 2'd2 : 2'd3);
+  assign nbr_ok = !out_last || !nbr_valid_r;
   assign can_commit = decided && !superseded && writer_ok && nbr_ok;
-  assign commit     = out_valid_r && can_commit;
-  assign out_leave  = out_valid_r && (superseded || can_commit);
-  assign adv        = !out_valid_r || out_leave;
+  assign commit = out_valid_r && can_commit;
+  assign out_leave = out_valid_r && (superseded || can_commit);
+  assign adv = !out_valid_r || out_leave;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -465,6 +479,7 @@ module alr_rec
     if (adv && valid_r[STAGES-1]) begin
       out_meta_r.id        <= meta_r[STAGES-1].id;
       out_meta_r.final_run <= meta_r[STAGES-1].final_run;
+      out_meta_r.cand      <= meta_r[STAGES-1].cand;
       out_meta_r.tag       <= meta_r[STAGES-1].tag;
       out_meta_r.blk       <= meta_r[STAGES-1].blk;
       out_meta_r.i16       <= meta_r[STAGES-1].i16;
@@ -651,7 +666,8 @@ module alr_rec
 
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (latest_id_r[out_meta_r.tag][out_meta_r.blk] == out_meta_r.id) && decided)
+    commit |-> (latest_id_r[out_meta_r.tag][out_meta_r.blk][out_meta_r.cand] == out_meta_r.id)
+        && decided && !lost)
   else $error("commit of a superseded or undecided candidate");
 
   a_writer_order :

@@ -174,7 +174,7 @@ module fv_fd_sched
   logic [SLOTS-1:0][       1:0]              slot_blk_r;
   logic [SLOTS-1:0][       2:0]              slot_count_r;
   logic [SLOTS-1:0][       2:0]              arrived_r;
-  logic [SLOTS-1:0][       1:0]              sent_r;
+  logic [SLOTS-1:0][       2:0]              sent_r;
   logic [SLOTS-1:0][       3:0][COST_FV-1:0] cost_r;
   logic [DELAY-1:0][SLOT_W-1:0]              cand_slot_r;
   logic [DELAY-1:0][       1:0]              cand_index_r;
@@ -319,13 +319,14 @@ module fv_fd_sched
         slot_blk_r[setup_slot]   <= setup_blk;
         slot_count_r[setup_slot] <= tag_count_r[setup_tag][setup_blk];
         arrived_r[setup_slot]    <= '0;
+        sent_r[setup_slot]       <= '0;
       end
       if (cost_valid) begin
         cost_r[cand_slot_r[DELAY-1]][cand_index_r[DELAY-1]] <= i_cost;
         arrived_r[cand_slot_r[DELAY-1]] <= arrived_r[cand_slot_r[DELAY-1]] + 1'b1;
       end
       if (load_port && !load_commit && !load_quad) begin
-        sent_r[load_slot] <= load_index;
+        sent_r[load_slot] <= sent_r[load_slot] + 1'b1;
       end
       if (load_port && load_commit) begin
         decided_r[slot_tag_r[load_slot]][slot_blk_r[load_slot]] <= 1'b1;
@@ -446,12 +447,13 @@ module fv_fd_sched
     end
   end
 
-  // the decided candidate is the last one sent, the cheapest, the earliest on a tie, and every
-  // candidate was costed
+  // the decided candidate is the cheapest, the earliest on a tie, every candidate was costed and
+  // every run of the block was sent ahead of the decision
   always_comb begin
     logic [1:0] win;
-    win     = sent_r[load_slot];
-    cost_ok = arrived_r[load_slot] == slot_count_r[load_slot];
+    win = load_index;
+    cost_ok = (arrived_r[load_slot] == slot_count_r[load_slot])
+        && (sent_r[load_slot] == slot_count_r[load_slot]);
     for (int index = 0; index < 4; index++) begin
       if (3'(index) < slot_count_r[load_slot]) begin
         if (cost_r[load_slot][win] > cost_r[load_slot][index]) cost_ok = 1'b0;
@@ -480,8 +482,8 @@ module fv_fd_sched
 `endif
 
       // the proof is not vacuous
-      cover (load_commit && (slot_count_r[load_slot] == 3'd4) && (sent_r[load_slot] == 2'd3));
-      cover (load_commit && (sent_r[load_slot] == 2'd0) && (cost_r[load_slot][0] == cost_r[load_slot][1])
+      cover (load_commit && (slot_count_r[load_slot] == 3'd4) && (load_index == 2'd3));
+      cover (load_commit && (load_index == 2'd0) && (cost_r[load_slot][0] == cost_r[load_slot][1])
              && (slot_count_r[load_slot] >= 3'd2));
       cover (setup && !setup_i16 && (setup_blk == 2'd0) && tag_avail_a_r[setup_tag] && (opens_r >= 8'd2));
       cover (load_quad && (load_index == 2'd3));

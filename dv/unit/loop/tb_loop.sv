@@ -622,7 +622,7 @@ module tb_loop;
         index = frame.first + n;
         if (f == abort_frame && n == abort_mb) begin
           int guard;
-          // abort while a restarted candidate is inside alr_rec
+          // abort while a later candidate is inside alr_rec
           guard = 0;
           while (!restart_seen && guard < WATCHDOG) begin
             @(negedge clk);
@@ -632,7 +632,7 @@ module tb_loop;
           repeat ($urandom_range(8, 1)) @(negedge clk);
           do_reset(abort_reset);
           $display("%s after %0d macroblocks of %s%s", abort_reset ? "reset" : "flush", n,
-                   frame.name, guard < WATCHDOG ? ", during a restart" : "");
+                   frame.name, guard < WATCHDOG ? ", with a later candidate in flight" : "");
           stream_seq = 0;
           break;
         end
@@ -746,8 +746,8 @@ module tb_loop;
     drain();
     $display("macroblocks checked %0d, candidate costs %0d, top-line commits %0d", infos_total,
              costs_checked, commits_seen);
-    $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, restarts %0d", wins[0], wins[1],
-             wins[2], wins[3], restarts);
+    $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, runs of later candidates %0d",
+             wins[0], wins[1], wins[2], wins[3], restarts);
     for (int rank = 0; rank < 4; rank++) begin
       if (wins[rank] == 0) begin
         $error("no block was won by candidate %0d", rank + 1);
@@ -755,7 +755,7 @@ module tb_loop;
       end
     end
     if (abort_restarts != 2) begin
-      $error("%0d of the 2 aborts met a restart", abort_restarts);
+      $error("%0d of the 2 aborts met a later candidate", abort_restarts);
       errors++;
     end
     if (type_changes == 0) begin

@@ -9,6 +9,7 @@ module tb_rec;
     bit       commit_op;
     int       blk;
     bit       final_run;
+    int       cand;
     int       mode;
     blk_pix_t src;
     blk_pix_t pred;
@@ -130,6 +131,7 @@ module tb_rec;
     int    fd;
     string kind;
     int    value;
+    int    ranks [4];
     mb_t   mb;
     fd = $fopen("rec_vectors.txt", "r");
     if (fd == 0) $fatal(1, "rec_vectors.txt missing");
@@ -142,10 +144,15 @@ module tb_rec;
         mb.ops.delete();
         mb.commits.delete();
         void'($fscanf(fd, "%d %d %d %d %d %d", mb.i16, mb.qp, mb.tag, mb.slot, mb.addr, mb.zero));
+        ranks = '{default: 0};
       end else if (kind == "R") begin
         op_t op;
         op.commit_op = 1'b0;
         void'($fscanf(fd, "%d %d %d", op.blk, op.final_run, op.mode));
+        // odd macroblocks give the runs of a block ranks 0 to 3, as the loop does, and even ones
+        // repeat rank 0, so a later run replaces an earlier one
+        op.cand = (mb.addr % 2 == 1) ? ranks[op.blk] % 4 : 0;
+        ranks[op.blk]++;
         read_block(fd, op.src);
         read_block(fd, op.pred);
         read_block(fd, op.recon);
@@ -159,6 +166,7 @@ module tb_rec;
         op.pred      = '0;
         op.recon     = '0;
         void'($fscanf(fd, "%d", op.blk));
+        op.cand = (mb.addr % 2 == 1) ? (ranks[op.blk] - 1) % 4 : 0;
         mb.ops.push_back(op);
       end else if (kind == "W") begin
         commit_t entry;
@@ -240,6 +248,7 @@ module tb_rec;
     blk           = '0;
     blk.op        = op.commit_op ? REC_COMMIT : REC_RUN;
     blk.final_run = op.final_run;
+    blk.cand      = 2'(op.cand);
     blk.tag       = TAG_W'(mb.tag);
     blk.blk       = 2'(op.blk);
     blk.i16       = mb.i16;
