@@ -283,63 +283,73 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            60.0        68          36.3            58.3
-vramp 16x48       22   3            65.5        110         58.0            64.5
-diagonal 48x32    27   6            62.6        79          52.0            62.6
-uniform 32x32     37   4            81.0        96          67.7            80.3
+hramp 32x32       12   4            54.3        68          28.3            52.7
+vramp 16x48       22   3            61.0        101         53.5            60.0
+diagonal 48x32    27   6            47.2        65          41.8            47.2
+uniform 32x32     37   4            58.0        68          21.7            56.3
 gaussian 32x16    51   2            53.0        53          10.0            53.0
-edges 48x48       22   9            66.6        108         55.2            66.6
-flat128 32x32     27   4            58.0        68          34.3            56.3
-quadrants 64x64   51   16           64.1        83          52.8            64.1
-quadrants 64x64   37   16           60.2        90          47.7            60.2
-checker 32x32     12   4            78.0        136         62.3            77.3
-vramp 32x48       37   6            81.2        110         65.4            80.4
-diagonal 50x38    22   12           52.0        77          45.2            52.0
-testsrc2 64x48    27   12           49.4        68          44.9            49.4
-mandelbrot 64x64  0    16           52.7        75          47.9            52.7
-smptebars 80x48   30   15           58.4        86          49.6            58.4
-alternate 64x32   37   8            55.6        64          48.3            55.6
-alternate 48x48   22   9            53.9        79          49.0            53.9
+edges 48x48       22   9            56.0        81          40.1            56.0
+flat128 32x32     27   4            58.0        68          21.7            56.3
+quadrants 64x64   51   16           55.7        80          40.0            55.7
+quadrants 64x64   37   16           56.6        80          41.7            56.6
+checker 32x32     12   4            58.0        68          21.7            56.3
+vramp 32x48       37   6            74.0        92          41.8            73.2
+diagonal 50x38    22   12           45.4        67          42.8            45.4
+testsrc2 64x48    27   12           52.3        76          46.4            52.3
+mandelbrot 64x64  0    16           45.7        65          43.7            45.7
+smptebars 80x48   30   15           50.3        62          40.8            50.3
+alternate 64x32   37   8            67.6        79          51.3            67.6
+alternate 48x48   22   9            66.9        80          49.8            66.9
 ================= ==== ============ =========== =========== =============== ===============
 
-An Intra 8x8 block takes 27.6 cycles on average from its setup to its commit report and 61 at
-most. Over the whole test the candidates won 780, 335, 162 and 98 blocks in rank order, and
-710 runs were restarts. ``alr_rec`` is enabled in every cycle of the loop time, because a block is
-in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for
-47.7 to 67.7 cycles per macroblock and ``alr_rec`` for 55.6 to 80.4, so both miss the 44
-enabled cycles asked for.
+An Intra 8x8 block takes 24.8 cycles on average from its setup to its commit report and 61 at
+most. Over the whole test the candidates won 610, 240, 96 and 33 blocks in rank order, and
+2,494 runs were of later candidates. ``alr_rec`` is enabled in every cycle of the loop time,
+because a block is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd``
+is enabled for 21.7 to 51.3 cycles per macroblock and ``alr_rec`` for 56.3 to 73.2.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
-encoder, where the coefficient slots are released by ``alr_se``.
+encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
+Verification, Measurements.
 
-=============== ==== ========== ========== =========== ========
-Frame           QP   Loop avg   Loop max   Slot wait   Bound
-=============== ==== ========== ========== =========== ========
-textured        22   75.5       126        15,149      entropy
-mixed           27   87.3       127        41,437      entropy
-diagonal        51   60.2       130        9,788       pixel
-quadrants       37   86.1       141        14,602      entropy
-mandelbrot      37   67.6       127        811         entropy
-edges           12   80.6       115        32,763      entropy
-bars            22   84.5       126        19,504      entropy
-narrow (64)     27   104.1      129        9,366       entropy
-=============== ==== ========== ========== =========== ========
+================ ==== ========== ========== =========== ============== =============== ========
+Frame            QP   Loop avg   Loop max   Slot wait   ``alr_fd`` on  ``alr_rec`` on  Bound
+================ ==== ========== ========== =========== ============== =============== ========
+textured         22   61.1       98         2,894       48.0           60.0            pixel
+mixed            27   60.3       106        3,101       47.1           58.1            entropy
+diagonal         51   54.1       73         646         40.6           53.5            pixel
+quadrants        37   58.2       81         2,884       42.1           56.3            entropy
+mandelbrot       37   56.1       91         0           45.6           56.1            pixel
+edges            12   60.2       105        6,004       47.0           57.7            entropy
+bars             22   64.7       99         3,979       52.0           64.0            entropy
+alternating      22   74.8       99         2,671       56.7           73.0            entropy
+narrow (64)      27   199.7      778        473         56.7           68.1            entropy
+================ ==== ========== ========== =========== ============== =============== ========
 
-Over all frames the loop averages 77.4 cycles per macroblock with a maximum of 141, against
-the 64 and 96 of the specification. On the entropy-bound frames ``alr_se`` frees one slot at
-a time, so every macroblock runs alone, and the slot wait of the second open macroblock is
-not among the counted slot-wait cycles. At QP 37 the enable duty over the frame interval is
-17.9% for ``alr_fd`` and 23.3% for ``alr_rec``, about 57 and 74 enabled cycles per
-macroblock, against the 44 asked for.
+Over the frames 256 pixels wide the loop averages 61.2 cycles per macroblock, within the 64 of
+the specification, with a maximum of 106 against 96. By the schedule the longest interval
+falls to the first macroblock after the loop ran empty, which issues blocks 0 and 1 alone and
+leaves after the last eight coefficient words of its block 3, so it takes four round trips and
+the writer's tail even when its partner follows (up to 96 + 10 cycles). Which macroblocks
+reach 106 was not traced. The frame alternating the types averages 74.8 against 64. Its Intra
+8x8 macroblocks have no partner, and the four quadrant commits of the Intra 16x16 macroblock
+before each of them keep the coefficient writer busy for 32 cycles, so the commit of its block
+0 waits for the writer. At QP 37 ``alr_fd`` is enabled 43.8 cycles per macroblock, within the 44 asked for,
+and ``alr_rec`` 56.2. ``alr_rec`` holds a block in its pipeline or its writer through almost
+the whole loop time, so its enabled cycles follow the loop time and stay above 44 as long as
+the loop needs more than that. The narrow frame is bound by the read port, and its loop time
+includes the wait for each row.
 
 Clock gating
 ------------
 
-``o_busy`` is high while a macroblock loads, a block is set up, filtered, issued or costed, a
-run or decision waits for the port, an Intra 16x16 macroblock is in progress, or a report,
-cost or read arrives. Open macroblocks that only wait on commits, on a coefficient slot or on
-a written report keep the clock off, and the report that ends the wait turns it on in its own
-cycle. Every datapath register loads only with valid operands. The scheduler's tag pipelines
+``o_busy`` is high while a block is set up, filtered, issued or costed, a run or decision
+waits for the port, an Intra 16x16 macroblock is in progress, or a report, cost or read
+arrives. The intake is enabled only in the cycles in which it takes a macroblock, a read
+request is taken or read data return, and when a load completes. Open macroblocks that only
+wait on commits, on a coefficient slot or on a written report, and a load that waits on the
+row buffer or on a top-line commit, keep the clock off, and the event that ends the wait turns
+it on in its own cycle. Every datapath register loads only with valid operands. The scheduler's tag pipelines
 (``ref_slot_r``, ``cand_tag_r``) move only with their valid bits, and no register loads
 freely.
 
@@ -352,9 +362,13 @@ Synthesis
 both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
 pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
 candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
-and output ports within the period. The clock enable does not follow the readiness logic: it
-stays on for one cycle after every commit, open, freed slot and finished Intra 16x16
-macroblock (``wake_r``), which are the only events that make a setup possible. The intake's
+and output ports within the period. The clock enable does not follow the readiness logic. A
+setup becomes possible only with a commit, an open, a freed block slot or a finished Intra
+16x16 macroblock. A commit is passed straight to the readiness logic and counts in its own
+cycle, which its report enables, and the clock stays on for one cycle after each of the other
+events (``wake_r``). A block that a commit makes ready but that cannot start in that cycle
+waits for a setup of another block, a decision or the end of a candidate issue, each of which
+keeps the clock on. The intake's
 release is left out of the enable for the same reason, because it only ever comes with a
 setup.
 

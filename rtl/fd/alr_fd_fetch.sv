@@ -174,19 +174,22 @@ module alr_fd_fetch
     end
   end
 
-  assign o_loaded          = loaded_r;
-  assign o_head            = head_ptr_r;
-  assign o_entry_mb        = mb_r;
-  assign o_entry_src       = src_r;
-  assign o_entry_top       = top_r;
+  assign o_loaded = loaded_r;
+  assign o_head = head_ptr_r;
+  assign o_entry_mb = mb_r;
+  assign o_entry_src = src_r;
+  assign o_entry_top = top_r;
   assign o_entry_top_right = top_right_r;
-  assign o_entry_corner    = corner_r;
-  assign o_entry_syntax    = syntax_r;
+  assign o_entry_corner = corner_r;
+  assign o_entry_syntax = syntax_r;
 
-  assign o_idle            = !loading_r && (loaded_r == '0) && !o_row_release;
+  assign o_idle = !loading_r && (loaded_r == '0) && !o_row_release;
+
+  // a load that waits on the row buffer or on a top-line commit keeps the clock off
   // a release comes with a setup of the scheduler, which runs only on enabled cycles, so it
   // needs no enable of its own and keeps the readiness logic off this output
-  assign o_busy            = accept || loading_r || o_row_release;
+  assign o_busy = accept || rb_fire || nbr_fire || i_rb_data_valid || i_nbr_data_valid || load_done
+      || o_row_release;
 
 `ifndef SYNTHESIS
   a_rb_stable :

@@ -505,14 +505,15 @@ module alr_fd_sched
       && (cand_valid_r == '0) && !quad_ready_r;
 
   // quiet while open macroblocks only wait on commits, a free slot or a written report
-  // a setup becomes possible only after a commit, an open, a freed slot or the end of an
-  // Intra 16x16 macroblock, so the clock stays on one cycle after each of them instead of
-  // following the readiness logic, which is too deep for an input-to-output path
+  // a setup becomes possible only in the cycle of a commit, which its report enables, or after
+  // an open, a freed slot or the end of an Intra 16x16 macroblock, so the clock stays on one
+  // cycle after each of those instead of following the readiness logic, which is too deep for
+  // an input-to-output path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       wake_r <= 1'b0;
     end else begin
-      wake_r <= o_open || (decide_load != '0) || quad_load || i_commit_valid;
+      wake_r <= o_open || (decide_load != '0) || quad_load;
     end
   end
 
