@@ -16,8 +16,10 @@ decision of one block overlaps reconstruction of another. Reconstruction of a bl
 its first candidate as soon as that prediction exists. A restart does not wait for the cost
 that calls for it. Every later candidate enters ``alr_rec`` one cycle after the one before it,
 so when a later candidate costs less its reconstruction is already under way, and the decision
-only selects which result commits. The cost pipeline is eight cycles deep and a restart after
-the cost would add that to every block whose later candidate wins (see Budget). The datapath
+only selects which result commits. This departs from the paper, where reconstruction restarts
+once the cost of the later candidate is known. The cost pipeline here is eight cycles deep,
+and a restart after the cost would add that to every block whose later candidate wins (see
+Budget). The datapath
 predicts and costs one candidate per cycle, all 64 samples at once.
 
 ======================== ==================================================================
@@ -160,8 +162,9 @@ Transfers
 ~~~~~~~~~
 
 One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
-priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot (slot 0 first), and a
-candidate straight from the predictor. Decisions go ahead of runs because ``alr_rec`` stops its
+priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot, and a candidate
+straight from the predictor. Between the two block slots the older block goes first, so a
+newer block's runs never delay the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
 pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
 decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
 after its block's decision as undecided again.
@@ -406,8 +409,12 @@ reduced to its latencies (references three cycles after a setup, Intra 16x16 par
 a cost nine cycles after its candidate). The intake is modelled by its entry ring, costs are
 3 bits wide so that ties are common, and ``alr_rec`` is a free environment that commits decided
 blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order 1, 3, 0, 2).
-The port, the coefficient slot, the commits and the written reports may each keep the
-scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard.
+The port, the coefficient slots, the commits and the written reports may each keep the
+scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard. With
+every candidate sent as a run, a block needs up to five port transfers before its decision,
+and with the port free only every third cycle the 36-cycle bound holds only because the older
+block goes first. Served slot 0 first, ``bound_any`` finds a block decided after 37 cycles at
+step 43.
 
 The job has four tasks, all bounded model checks with ``smtbmc bitwuzla``, and all four
 passed on this tree.

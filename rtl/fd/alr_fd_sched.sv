@@ -121,6 +121,7 @@ module alr_fd_sched
   logic      [     SLOTS-1:0][        2:0]      stored_r;
   logic      [     SLOTS-1:0][        2:0]      sent_r;
   logic      [     SLOTS-1:0]                   decide_pending_r;
+  logic      [    SLOT_W-1:0]                   older_r;
 
   // intra 16x16 macroblock
   whole_e                                       whole_r;
@@ -277,20 +278,25 @@ module alr_fd_sched
 
   assign fresh_request = cand_valid_r[0] && (sent_r[cand_tag_r[0].slot] == 3'(cand_tag_r[0].index));
 
-  // port to reconstruction: quadrants, then decisions, then stored runs, then fresh predictions
+  // port to reconstruction: quadrants, then decisions, then stored runs, then fresh predictions,
+  // the older block first, so a newer block never holds back the older one's decision
   always_comb begin
+    logic [SLOT_W-1:0] older;
+    logic [SLOT_W-1:0] newer;
+    older       = older_r;
+    newer       = !older_r;
     decide_load = '0;
     run_load    = '0;
     fresh_load  = 1'b0;
     if (i_port_free && (whole_r != WHOLE_QUADS)) begin
-      if (decide_pending_r[0] && all_sent[0]) begin
-        decide_load[0] = 1'b1;
-      end else if (decide_pending_r[1] && all_sent[1]) begin
-        decide_load[1] = 1'b1;
-      end else if (run_waiting[0]) begin
-        run_load[0] = 1'b1;
-      end else if (run_waiting[1]) begin
-        run_load[1] = 1'b1;
+      if (decide_pending_r[older] && all_sent[older]) begin
+        decide_load[older] = 1'b1;
+      end else if (decide_pending_r[newer] && all_sent[newer]) begin
+        decide_load[newer] = 1'b1;
+      end else if (run_waiting[older]) begin
+        run_load[older] = 1'b1;
+      end else if (run_waiting[newer]) begin
+        run_load[newer] = 1'b1;
       end else if (fresh_request) begin
         fresh_load = 1'b1;
       end
@@ -353,6 +359,7 @@ module alr_fd_sched
       stored_r         <= '0;
       sent_r           <= '0;
       decide_pending_r <= '0;
+      older_r          <= '0;
       whole_r          <= WHOLE_IDLE;
       quad_r           <= '0;
       launched_all_r   <= 1'b0;
@@ -390,6 +397,7 @@ module alr_fd_sched
           stored_r[free_slot]         <= '0;
           sent_r[free_slot]           <= '0;
           decide_pending_r[free_slot] <= 1'b0;
+          older_r                     <= slot_busy_r[!free_slot] ? !free_slot : free_slot;
           gap_r                       <= mb_count_r[pick][mb_blk_r[pick]] - 1'b1;
           mb_blk_r[pick]              <= mb_blk_r[pick] + 1'b1;
           if (mb_blk_r[pick] == 2'd3) begin
