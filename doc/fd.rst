@@ -360,8 +360,8 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=fd`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 166,747 cells and 22,370 square micrometres. The worst setup slack is
-193 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
+533 MHz clock. It gives 166,366 cells and 22,378 square micrometres. The worst setup slack is
+151 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
 both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
 pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
 candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
