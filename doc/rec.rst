@@ -240,7 +240,7 @@ Assertion                      Checks
 ``a_inv_chain``                The inverse transform's valid chain agrees with the unit's own
 ``a_valid_known``              The valid bits of every submodule are known after reset
 ``a_one_at_a_time``            The DC path never starts while it is busy
-``a_commit_once``              Only the latest, decided run of a block commits
+``a_commit_once``              Only the latest run of a decided block's winning rank commits
 ``a_writer_order``             A commit never overwrites words still being written
 ============================== ========================================================================
 
