@@ -204,8 +204,8 @@ Synthesis
 ``make synth SYN_UNIT=rec`` maps the unit onto ASAP7 and times it at the slow corner with the
 533 MHz clock. It gives 563,259 cells and 70,948 square micrometres, of which the inverse
 transform takes 16,685 and the quantizer 14,950. The worst setup slack is 137 ps, from the
-split QP of stage 5 through the quantizer multiply of stage 6. The output stage, whose run
-table now compares the rank of a result as well as its id, keeps 379 ps. Two choices keep the pipeline within the period. The QP
+split QP of stage 5 through the quantizer multiply of stage 6. The endpoints of the
+``alr_rec`` module itself, which hold the output stage and the run table, keep at least 379 ps. Two choices keep the pipeline within the period. The QP
 is split into ``QP / 6`` and ``QP % 6`` by comparisons when a block enters and travels split,
 so no table lookup of the multipliers waits for the split. The pipeline advance depends on
 registers only. The last block of a macroblock therefore commits only when no earlier
