@@ -13,8 +13,14 @@ The schedule follows the interlaced block reordering and the probability-based r
 of the 4320p60 H.264/AVC intra-frame encoder chip paper, Section II. Two neighbouring
 macroblocks are open at a time and their 8x8 blocks are issued by readiness, so that fine
 decision of one block overlaps reconstruction of another. Reconstruction of a block starts on
-its first candidate as soon as that prediction exists and restarts when a later candidate
-costs less. The datapath predicts and costs one candidate per cycle, all 64 samples at once.
+its first candidate as soon as that prediction exists. A restart does not wait for the cost
+that calls for it. Every later candidate enters ``alr_rec`` one cycle after the one before it,
+so when a later candidate costs less its reconstruction is already under way, and the decision
+only selects which result commits. This departs from the paper, where reconstruction restarts
+once the cost of the later candidate is known. The cost pipeline here is eight cycles deep,
+and a restart after the cost would add that to every block whose later candidate wins (see
+Budget). The datapath
+predicts and costs one candidate per cycle, all 64 samples at once.
 
 ======================== ==================================================================
 Module                   Contents
@@ -24,7 +30,7 @@ Module                   Contents
 ``alr_fd_fetch``         Macroblock intake (three entries), source and top-line reads, row
                          release
 ``alr_fd_sched``         Open macroblocks, block choice, commit scoreboard, candidate issue,
-                         cost comparison, restarts and decisions, port arbitration
+                         cost comparison, runs and decisions, port arbitration
 ``alr_fd_ref``           Intra 8x8 reference filtering, three-tap and two-tap values, DC
 ``alr_fd_pred8``         Intra 8x8 prediction of one mode
 ``alr_fd_pred16``        Intra 16x16 prediction, one quadrant per cycle
@@ -85,6 +91,15 @@ tag before its own. A committed bit for each block of each tag is set by the com
 ``alr_rec`` and cleared when the tag is reopened. After a reset or flush the tag before the
 first one counts as complete.
 
+When no macroblock is open, the oldest loaded one also waits until every loaded macroblock
+behind it in the intake has a free slot. On a frame bound by entropy coding ``alr_se`` frees
+one slot for each macroblock it codes, and a macroblock opened on each freed slot would run
+alone, at twice the loop time of the interlace. Held back, the intake's macroblocks open
+together and run interlaced. The wait cannot block ``alr_se``, because a slot that is not free
+holds an older macroblock whose luma and chroma parts are both written, which ``alr_se`` codes
+without help from the loop. While a macroblock is open, the next one opens as soon as its own
+slot is free.
+
 A block is ready when every block it reads has committed. A commit counts in the cycle of its
 report, and the reported pixels are passed straight to the reference selection, so a waiting
 block starts in the report cycle.
@@ -128,27 +143,31 @@ S           References and predicted mode selected and registered, source and ca
 S+1, S+2    Reference filtering (``alr_fd_ref``)
 S+3+i       Candidate i issued to ``alr_fd_pred8``
 S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
-            Candidate 0 is loaded onto the port in this cycle when the port is free
+            Candidate i is loaded onto the port in this cycle when the port is free and every
+            earlier candidate has been loaded
 S+12+i      Cost of candidate i
 =========== =====================================================================================
 
-A cost replaces the slot's best only when it is strictly lower, so a tie keeps the earlier
-candidate. A new best from candidate 1, 2 or 3 marks a restart, and the block's run is sent
-again with the stored prediction of the new best. Runs not yet sent are merged, so only the
-latest best is sent. With the last cost the block is decided: its mode,
+Every candidate is sent to ``alr_rec`` as a run, in rank order, with its rank in ``cand``. A
+candidate that cannot be loaded in its prediction cycle waits in the slot and is sent later
+from the stored prediction. A cost replaces the slot's best only when it is strictly lower, so
+a tie keeps the earlier candidate. With the last cost the block is decided: its mode,
 ``prev_intra8x8_pred_mode_flag`` and ``rem_intra8x8_pred_mode`` go to the record, and a
-decision (``REC_COMMIT``) is sent once the run of the winner has been loaded. ``alr_rec``
-commits the latest run of a decided block, so a loser's pixels, levels and syntax never leave
-it, and ``alr_fd`` reads a block only after its commit report.
+decision (``REC_COMMIT``) with the winner's rank is sent once every run of the block has been
+loaded. ``alr_rec`` commits only the winner's result and drops the others, so a loser's
+pixels, levels and syntax never leave it, and ``alr_fd`` reads a block only after its commit
+report.
 
 Transfers
 ~~~~~~~~~
 
 One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
-priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot (slot 0 first), and the
-first candidate of a block straight from the predictor. A first candidate that finds the port
-busy waits in its slot as a run. Decisions go ahead of runs because ``alr_rec`` stops its
-pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline).
+priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot, and a candidate
+straight from the predictor. Between the two block slots the older block goes first, so a
+newer block's runs never delay the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
+pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
+decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
+after its block's decision as undecided again.
 
 Intra 16x16
 ~~~~~~~~~~~
@@ -238,34 +257,33 @@ Budget
 ------
 
 The round trip from the setup of a block to the setup of the next block that reads it follows
-from the unit latencies. The first candidate is offered to ``alr_rec`` at S+5, a run is
-committed 15 cycles after it is offered and reported one cycle later, and the dependent block
-is set up in the report cycle. A restart to candidate i is offered at S+14+i.
+from the unit latencies. Candidate i is offered to ``alr_rec`` at S+5+i, a run is committed 15
+cycles after it is offered and reported one cycle later, and the dependent block is set up in
+the report cycle. The last cost of a block with four candidates arrives at S+15, and its
+decision is offered at S+17, three cycles before the first result reaches the output stage of
+``alr_rec``.
 
 =================================== =========== ==============================================
 Case                                Cycles      Derivation
 =================================== =========== ==============================================
-Round trip, candidate 0 wins        21          5 + 16
-Round trip, candidate i wins        30 + i      14 + i + 16
-Intra 8x8 in the interlace          42 to 66    two round trips per macroblock
-Intra 8x8 alone                     84 to 132   four round trips per macroblock
+Round trip, candidate i wins        21 + i      5 + i + 16
+Intra 8x8 in the interlace          42 to 48    two round trips per macroblock
+Intra 8x8 alone                     84 to 96    four round trips per macroblock
 Intra 16x16 to the next block 0     38          quadrant 1 reported
 Intra 16x16 to the next 16x16       46          quadrant 3 reported
-Intra 16x16, then Intra 8x8 alone   122 to 170  38 plus four round trips, for the pair
+Intra 16x16, then Intra 8x8 alone   122 to 134  38 plus four round trips, for the pair
 =================================== =========== ==============================================
 
-An Intra 8x8 macroblock in the interlace is at most 66 cycles even when the fourth candidate
-wins every block, and a frame that alternates the types averages 61 cycles when the first
-candidates win. An Intra 8x8 macroblock without a partner (between Intra 16x16 macroblocks,
-at the end of a slice or in a frame one or two macroblocks wide) needs 84 cycles when the first
-candidates win and up to 132 when the fourth win. These cases miss the 96-cycle limit of the
-specification, because a restart waits eight cycles for the cost of its candidate and sixteen
-for reconstruction.
+An Intra 8x8 macroblock is at most 48 cycles in the interlace and at most 96 without a partner
+(between Intra 16x16 macroblocks, at the end of a slice or in a frame one or two macroblocks
+wide), whichever candidates win. A frame that alternates the types averages 61 to 67 cycles
+per macroblock, and meets the 64 of the specification only when the winners' ranks average
+at most 1.5 (counted from 0). A port cycle taken by another transfer, a commit that waits for
+the coefficient writer and a top-line commit that waits for ``alr_nbr`` each add to these
+figures.
 
 ``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
-cycles of writes. The interlace needs the coefficient slots of both open macroblocks. When
-``alr_se`` frees one slot at a time (an entropy-bound frame), the second macroblock cannot
-open and every macroblock runs alone.
+cycles of writes.
 
 Measured cycles
 ---------------
@@ -279,63 +297,73 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            60.0        68          36.3            58.3
-vramp 16x48       22   3            65.5        110         58.0            64.5
-diagonal 48x32    27   6            62.6        79          52.0            62.6
-uniform 32x32     37   4            81.0        96          67.7            80.3
+hramp 32x32       12   4            54.3        68          28.3            52.7
+vramp 16x48       22   3            61.0        101         53.5            60.0
+diagonal 48x32    27   6            47.2        65          41.8            47.2
+uniform 32x32     37   4            58.0        68          21.7            56.3
 gaussian 32x16    51   2            53.0        53          10.0            53.0
-edges 48x48       22   9            66.6        108         55.2            66.6
-flat128 32x32     27   4            58.0        68          34.3            56.3
-quadrants 64x64   51   16           64.1        83          52.8            64.1
-quadrants 64x64   37   16           60.2        90          47.7            60.2
-checker 32x32     12   4            78.0        136         62.3            77.3
-vramp 32x48       37   6            81.2        110         65.4            80.4
-diagonal 50x38    22   12           52.0        77          45.2            52.0
-testsrc2 64x48    27   12           49.4        68          44.9            49.4
-mandelbrot 64x64  0    16           52.7        75          47.9            52.7
-smptebars 80x48   30   15           58.4        86          49.6            58.4
-alternate 64x32   37   8            55.6        64          48.3            55.6
-alternate 48x48   22   9            53.9        79          49.0            53.9
+edges 48x48       22   9            56.0        81          40.1            56.0
+flat128 32x32     27   4            58.0        68          21.7            56.3
+quadrants 64x64   51   16           55.7        80          40.0            55.7
+quadrants 64x64   37   16           56.6        80          41.7            56.6
+checker 32x32     12   4            58.0        68          21.7            56.3
+vramp 32x48       37   6            74.0        92          41.8            73.2
+diagonal 50x38    22   12           45.4        67          42.8            45.4
+testsrc2 64x48    27   12           52.3        76          46.4            52.3
+mandelbrot 64x64  0    16           45.7        65          43.7            45.7
+smptebars 80x48   30   15           50.3        62          40.8            50.3
+alternate 64x32   37   8            67.6        79          51.3            67.6
+alternate 48x48   22   9            66.9        80          49.8            66.9
 ================= ==== ============ =========== =========== =============== ===============
 
-An Intra 8x8 block takes 27.6 cycles on average from its setup to its commit report and 61 at
-most. Over the whole test the candidates won 780, 335, 162 and 98 blocks in rank order, and
-710 runs were restarts. ``alr_rec`` is enabled in every cycle of the loop time, because a block is
-in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for
-47.7 to 67.7 cycles per macroblock and ``alr_rec`` for 55.6 to 80.4, so both miss the 44
-enabled cycles asked for.
+An Intra 8x8 block takes 24.8 cycles on average from its setup to its commit report and 61 at
+most. Over the whole test the candidates won 610, 240, 96 and 33 blocks in rank order, and
+2,494 runs were of later candidates. ``alr_rec`` is enabled in every cycle of the loop time,
+because a block is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd``
+is enabled for 21.7 to 51.3 cycles per macroblock and ``alr_rec`` for 56.3 to 73.2.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
-encoder, where the coefficient slots are released by ``alr_se``.
+encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
+Verification, Measurements.
 
-=============== ==== ========== ========== =========== ========
-Frame           QP   Loop avg   Loop max   Slot wait   Bound
-=============== ==== ========== ========== =========== ========
-textured        22   75.5       126        15,149      entropy
-mixed           27   87.3       127        41,437      entropy
-diagonal        51   60.2       130        9,788       pixel
-quadrants       37   86.1       141        14,602      entropy
-mandelbrot      37   67.6       127        811         entropy
-edges           12   80.6       115        32,763      entropy
-bars            22   84.5       126        19,504      entropy
-narrow (64)     27   104.1      129        9,366       entropy
-=============== ==== ========== ========== =========== ========
+================ ==== ========== ========== =========== ============== =============== ========
+Frame            QP   Loop avg   Loop max   Slot wait   ``alr_fd`` on  ``alr_rec`` on  Bound
+================ ==== ========== ========== =========== ============== =============== ========
+textured         22   61.1       98         2,894       48.0           60.0            pixel
+mixed            27   60.3       106        3,101       47.1           58.1            entropy
+diagonal         51   54.1       73         646         40.6           53.5            pixel
+quadrants        37   58.2       81         2,884       42.1           56.3            entropy
+mandelbrot       37   56.1       91         0           45.6           56.1            pixel
+edges            12   60.2       105        6,004       47.0           57.7            entropy
+bars             22   64.7       99         3,979       52.0           64.0            entropy
+alternating      22   74.8       99         2,671       56.7           73.0            entropy
+narrow (64)      27   199.7      778        473         56.7           68.1            entropy
+================ ==== ========== ========== =========== ============== =============== ========
 
-Over all frames the loop averages 77.4 cycles per macroblock with a maximum of 141, against
-the 64 and 96 of the specification. On the entropy-bound frames ``alr_se`` frees one slot at
-a time, so every macroblock runs alone, and the slot wait of the second open macroblock is
-not among the counted slot-wait cycles. At QP 37 the enable duty over the frame interval is
-17.9% for ``alr_fd`` and 23.3% for ``alr_rec``, about 57 and 74 enabled cycles per
-macroblock, against the 44 asked for.
+Over the frames 256 pixels wide the loop averages 61.2 cycles per macroblock, within the 64 of
+the specification, with a maximum of 106 against 96. By the schedule the longest interval
+falls to the first macroblock after the loop ran empty, which issues blocks 0 and 1 alone and
+leaves after the last eight coefficient words of its block 3, so it takes four round trips and
+the writer's tail even when its partner follows (up to 96 + 10 cycles). Which macroblocks
+reach 106 was not traced. The frame alternating the types averages 74.8 against 64. Its Intra
+8x8 macroblocks have no partner, and the four quadrant commits of the Intra 16x16 macroblock
+before each of them keep the coefficient writer busy for 32 cycles, so the commit of its block
+0 waits for the writer. At QP 37 ``alr_fd`` is enabled 43.8 cycles per macroblock, within the 44 asked for,
+and ``alr_rec`` 56.2. ``alr_rec`` holds a block in its pipeline or its writer through almost
+the whole loop time, so its enabled cycles follow the loop time and stay above 44 as long as
+the loop needs more than that. The narrow frame is bound by the read port, and its loop time
+includes the wait for each row.
 
 Clock gating
 ------------
 
-``o_busy`` is high while a macroblock loads, a block is set up, filtered, issued or costed, a
-run or decision waits for the port, an Intra 16x16 macroblock is in progress, or a report,
-cost or read arrives. Open macroblocks that only wait on commits, on a coefficient slot or on
-a written report keep the clock off, and the report that ends the wait turns it on in its own
-cycle. Every datapath register loads only with valid operands. The scheduler's tag pipelines
+``o_busy`` is high while a block is set up, filtered, issued or costed, a run or decision
+waits for the port, an Intra 16x16 macroblock is in progress, or a report, cost or read
+arrives. The intake is enabled only in the cycles in which it takes a macroblock, a read
+request is taken or read data return, and when a load completes. Open macroblocks that only
+wait on commits, on a coefficient slot or on a written report, and a load that waits on the
+row buffer or on a top-line commit, keep the clock off, and the event that ends the wait turns
+it on in its own cycle. Every datapath register loads only with valid operands. The scheduler's tag pipelines
 (``ref_slot_r``, ``cand_tag_r``) move only with their valid bits, and no register loads
 freely.
 
@@ -343,14 +371,18 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=fd`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 166,747 cells and 22,370 square micrometres. The worst setup slack is
-193 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
+533 MHz clock. It gives 166,366 cells and 22,378 square micrometres. The worst setup slack is
+151 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
 both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
 pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
 candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
-and output ports within the period. The clock enable does not follow the readiness logic: it
-stays on for one cycle after every commit, open, freed slot and finished Intra 16x16
-macroblock (``wake_r``), which are the only events that make a setup possible. The intake's
+and output ports within the period. The clock enable does not follow the readiness logic. A
+setup becomes possible only with a commit, an open, a freed block slot or a finished Intra
+16x16 macroblock. A commit is passed straight to the readiness logic and counts in its own
+cycle, which its report enables, and the clock stays on for one cycle after each of the other
+events (``wake_r``). A block that a commit makes ready but that cannot start in that cycle
+waits for a setup of another block, a decision or the end of a candidate issue, each of which
+keeps the clock on. The intake's
 release is left out of the enable for the same reason, because it only ever comes with a
 setup.
 
@@ -362,8 +394,8 @@ Assertion                      Checks
 ============================== ========================================================================
 ``a_read_after_commit``        A setup takes only a block whose readiness holds (the independent check
                                is ``a_loop_read_after_commit`` in the loop test and the proof)
-``a_lowest_cost``              A decision names the last run sent for its block, which has the lowest
-                               cost, the earliest on a tie, among all candidates of the block
+``a_lowest_cost``              A decision follows every run of its block and names the candidate with
+                               the lowest cost, the earliest on a tie, among all candidates of the block
 ``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
 ``a_issue_free``               References never arrive while another block's candidates are issued
 ``a_refs_expected``            The reference filter stays in step with the setups
@@ -390,8 +422,12 @@ reduced to its latencies (references three cycles after a setup, Intra 16x16 par
 a cost nine cycles after its candidate). The intake is modelled by its entry ring, costs are
 3 bits wide so that ties are common, and ``alr_rec`` is a free environment that commits decided
 blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order 1, 3, 0, 2).
-The port, the coefficient slot, the commits and the written reports may each keep the
-scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard.
+The port, the coefficient slots, the commits and the written reports may each keep the
+scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard. With
+every candidate sent as a run, a block needs up to five port transfers before its decision,
+and with the port free only every third cycle the 36-cycle bound holds only because the older
+block goes first. Served slot 0 first, ``bound_any`` finds a block decided after 37 cycles at
+step 43.
 
 The job has four tasks, all bounded model checks with ``smtbmc bitwuzla``, and all four
 passed on this tree.
@@ -400,8 +436,9 @@ passed on this tree.
 Task                Depth   Property
 =================== ======= =========================================================================
 ``safety``          36      Every setup reads only committed blocks, with the table above. Every
-                            decision names the last run sent for its block, whose candidate has the
-                            lowest cost of the block, the earliest on a tie, after every cost came in
+                            decision follows every run of its block and names the candidate with
+                            the lowest cost of the block, the earliest on a tie, after every cost
+                            came in
 ``bound_any``       52      A block is decided within 36 cycles of its setup, and the next block of
                             the oldest open macroblock is set up within 42 cycles of having every
                             block it reads committed
@@ -443,8 +480,8 @@ partner. quadrants 64x64 at QP 51 contains blocks won by the fourth candidate ri
 that the fourth candidate also won. The test fails unless every candidate position wins some
 block. After the timing pass every frame runs again as one stream, with random stalls on every
 port and random slot release, random initial state, a flush and a reset. Each of the two
-aborts waits until a restart run has been loaded, so it falls while the restart is in
-``alr_rec``, and the frames after it must still match the model.
+aborts waits until the run of a later candidate has been loaded, so it falls while that run
+is in ``alr_rec``, and the frames after it must still match the model.
 
 The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
 setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to

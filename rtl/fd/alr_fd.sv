@@ -100,6 +100,7 @@ module alr_fd
   logic                                                              sched_idle;
   logic                                                              sched_busy;
   logic          [  COEF_SLOT_W-1:0]                                 slot_r;
+  logic          [      ENTRIES-1:0]                                 slots_free;
 
   // committed blocks and records of the open macroblocks, by tag
   pix8_t         [         TAGS-1:0][            3:0]                right_r;
@@ -206,7 +207,7 @@ module alr_fd
       .i_entry_i16       (entry_i16),
       .i_entry_avail_a   (entry_avail_a),
       .i_entry_cand_count(entry_count),
-      .i_slot_free       (i_coef_slot_free[slot_r]),
+      .i_slot_free       (slots_free),
       .o_open            (open),
       .o_open_entry      (open_entry),
       .o_open_tag        (open_tag),
@@ -486,6 +487,7 @@ module alr_fd
       tag = load_quad ? quad_tag : slot_tag_r[load_slot];
       o_blk.op                <= load_commit ? REC_COMMIT : REC_RUN;
       o_blk.final_run         <= load_quad;
+      o_blk.cand              <= load_quad ? 2'd0 : load_index;
       o_blk.tag               <= tag;
       o_blk.blk               <= load_quad ? load_index : slot_blk_r[load_slot];
       o_blk.i16               <= load_quad;
@@ -504,6 +506,18 @@ module alr_fd
         o_blk.src  <= slot_src_r[load_slot];
         o_blk.pred <= load_fresh ? pred8 : cand_pred_r[load_slot][load_index];
       end
+    end
+  end
+
+  // coefficient slots of the next macroblocks to open
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      logic [COEF_SLOT_W:0] slot;
+      slot = {1'b0, slot_r} + (COEF_SLOT_W + 1)'(j);
+      if (32'(slot) >= COEF_SLOTS) begin
+        slot = slot - (COEF_SLOT_W + 1)'(COEF_SLOTS);
+      end
+      slots_free[j] = i_coef_slot_free[slot[COEF_SLOT_W-1:0]];
     end
   end
 
@@ -608,8 +622,8 @@ module alr_fd
 
   a_fresh_pred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    load_fresh |-> pred8_valid && (pred_index == 2'd0) && (pred_slot == load_slot))
-  else $error("first candidate sent without its prediction");
+    load_fresh |-> pred8_valid && (pred_index == load_index) && (pred_slot == load_slot))
+  else $error("candidate sent without its prediction");
 `endif
 
 endmodule

@@ -16,7 +16,7 @@ module alr_fd_sched
     input  logic [ENTRIES-1:0]           i_entry_i16,
     input  logic [ENTRIES-1:0]           i_entry_avail_a,
     input  logic [ENTRIES-1:0][3:0][2:0] i_entry_cand_count,
-    input  logic                         i_slot_free,
+    input  logic [ENTRIES-1:0]           i_slot_free,
     output logic                         o_open,
     output logic [ENTRY_W-1:0]           o_open_entry,
     output logic [  TAG_W-1:0]           o_open_tag,
@@ -118,9 +118,10 @@ module alr_fd_sched
   logic      [     SLOTS-1:0][        2:0]      slot_count_r;
   logic      [     SLOTS-1:0][ COST_W-1:0]      best_cost_r;
   logic      [     SLOTS-1:0][        1:0]      best_index_r;
-  logic      [     SLOTS-1:0]                   run_pending_r;
+  logic      [     SLOTS-1:0][        2:0]      stored_r;
+  logic      [     SLOTS-1:0][        2:0]      sent_r;
   logic      [     SLOTS-1:0]                   decide_pending_r;
-  logic      [     SLOTS-1:0][        1:0]      sent_index_r;
+  logic      [    SLOT_W-1:0]                   older_r;
 
   // intra 16x16 macroblock
   whole_e                                       whole_r;
@@ -139,12 +140,15 @@ module alr_fd_sched
   logic                                         slot_avail;
   logic                                         can_setup;
   logic                                         can_open;
+  logic                                         group_free;
   logic                                         open_index;
   cand_tag_t                                    cost_tag;
   logic                                         cost_wins;
   logic      [           1:0]                   final_index;
   logic      [     SLOTS-1:0]                   decide_load;
   logic      [     SLOTS-1:0]                   run_load;
+  logic      [     SLOTS-1:0]                   run_waiting;
+  logic      [     SLOTS-1:0]                   all_sent;
   logic                                         fresh_request;
   logic                                         fresh_load;
   logic      [   ENTRY_W-1:0]                   release_entry;
@@ -156,6 +160,16 @@ module alr_fd_sched
 
   function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry);
     return (32'(entry) == ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_plus(input logic [ENTRY_W-1:0] entry,
+                                                    input int unsigned step);
+    logic [ENTRY_W-1:0] result;
+    result = entry;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (32'(k) < step) result = entry_after(result);
+    end
+    return result;
   endfunction
 
   // commits of this cycle count at once, so a block waiting on them starts without a bubble
@@ -217,10 +231,22 @@ module alr_fd_sched
   assign o_setup_i16 = mb_i16_r[pick];
   assign o_setup_slot = free_slot;
 
+  // an empty loop waits until every loaded macroblock behind the first has its slot too
+  // when alr_se frees slots one at a time, macroblocks opened on each free slot would run alone,
+  // so the loop collects them and runs them interlaced instead
+  always_comb begin
+    group_free = 1'b1;
+    for (int j = 1; j < ENTRIES; j++) begin
+      if (i_loaded[entry_plus(open_ptr_r, j)] && !i_slot_free[j]) begin
+        group_free = 1'b0;
+      end
+    end
+  end
+
   // the next loaded macroblock opens into whichever context is free
   assign open_index = mb_valid_r[old_r] ? !old_r : old_r;
-  assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free
-      && !pending_r[next_tag_r];
+  assign can_open      = !mb_valid_r[open_index] && i_loaded[open_ptr_r] && i_slot_free[0]
+      && !pending_r[next_tag_r] && ((mb_valid_r != '0) || group_free);
   assign o_open = can_open;
   assign o_open_entry = open_ptr_r;
   assign o_open_tag = next_tag_r;
@@ -242,22 +268,35 @@ module alr_fd_sched
   assign o_decide_slot = cost_tag.slot;
   assign o_decide_index = final_index;
 
-  // port to reconstruction: quadrants, then decisions, then restarts, then first candidates
-  assign fresh_request = cand_valid_r[0] && (cand_tag_r[0].index == 2'd0);
-
+  // runs waiting in a slot, and slots whose runs are all sent
   always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      run_waiting[s] = sent_r[s] != stored_r[s];
+      all_sent[s]    = sent_r[s] == slot_count_r[s];
+    end
+  end
+
+  assign fresh_request = cand_valid_r[0] && (sent_r[cand_tag_r[0].slot] == 3'(cand_tag_r[0].index));
+
+  // port to reconstruction: quadrants, then decisions, then stored runs, then fresh predictions,
+  // the older block first, so a newer block never holds back the older one's decision
+  always_comb begin
+    logic [SLOT_W-1:0] older;
+    logic [SLOT_W-1:0] newer;
+    older       = older_r;
+    newer       = !older_r;
     decide_load = '0;
     run_load    = '0;
     fresh_load  = 1'b0;
     if (i_port_free && (whole_r != WHOLE_QUADS)) begin
-      if (decide_pending_r[0] && !run_pending_r[0]) begin
-        decide_load[0] = 1'b1;
-      end else if (decide_pending_r[1] && !run_pending_r[1]) begin
-        decide_load[1] = 1'b1;
-      end else if (run_pending_r[0]) begin
-        run_load[0] = 1'b1;
-      end else if (run_pending_r[1]) begin
-        run_load[1] = 1'b1;
+      if (decide_pending_r[older] && all_sent[older]) begin
+        decide_load[older] = 1'b1;
+      end else if (decide_pending_r[newer] && all_sent[newer]) begin
+        decide_load[newer] = 1'b1;
+      end else if (run_waiting[older]) begin
+        run_load[older] = 1'b1;
+      end else if (run_waiting[newer]) begin
+        run_load[newer] = 1'b1;
       end else if (fresh_request) begin
         fresh_load = 1'b1;
       end
@@ -284,7 +323,17 @@ module alr_fd_sched
       o_load_slot = 1'b0;
     end
   end
-  assign o_load_index = quad_load ? quad_wait_r : (fresh_load ? 2'd0 : best_index_r[o_load_slot]);
+  always_comb begin
+    if (quad_load) begin
+      o_load_index = quad_wait_r;
+    end else if (fresh_load) begin
+      o_load_index = cand_tag_r[0].index;
+    end else if (decide_load != '0) begin
+      o_load_index = best_index_r[o_load_slot];
+    end else begin
+      o_load_index = sent_r[o_load_slot][1:0];
+    end
+  end
 
   // a macroblock leaves the intake with its last setup, or with its last quadrant
   assign release_entry = quad_load ? mb_entry_r[whole_mb_r] : mb_entry_r[pick];
@@ -307,8 +356,10 @@ module alr_fd_sched
       issue_active_r   <= 1'b0;
       cand_valid_r     <= '0;
       slot_busy_r      <= '0;
-      run_pending_r    <= '0;
+      stored_r         <= '0;
+      sent_r           <= '0;
       decide_pending_r <= '0;
+      older_r          <= '0;
       whole_r          <= WHOLE_IDLE;
       quad_r           <= '0;
       launched_all_r   <= 1'b0;
@@ -343,8 +394,10 @@ module alr_fd_sched
           slot_busy_r[free_slot]      <= 1'b1;
           slot_count_r[free_slot]     <= mb_count_r[pick][mb_blk_r[pick]];
           best_index_r[free_slot]     <= '0;
-          run_pending_r[free_slot]    <= 1'b0;
+          stored_r[free_slot]         <= '0;
+          sent_r[free_slot]           <= '0;
           decide_pending_r[free_slot] <= 1'b0;
+          older_r                     <= slot_busy_r[!free_slot] ? !free_slot : free_slot;
           gap_r                       <= mb_count_r[pick][mb_blk_r[pick]] - 1'b1;
           mb_blk_r[pick]              <= mb_blk_r[pick] + 1'b1;
           if (mb_blk_r[pick] == 2'd3) begin
@@ -367,10 +420,16 @@ module alr_fd_sched
       end
       cand_valid_r <= {cand_valid_r[COST_DELAY-2:0], o_cand_valid};
 
-      // transfers
+      // predictions and transfers
+      if (cand_valid_r[0]) begin
+        stored_r[cand_tag_r[0].slot] <= stored_r[cand_tag_r[0].slot] + 1'b1;
+      end
+      if (fresh_load) begin
+        sent_r[cand_tag_r[0].slot] <= sent_r[cand_tag_r[0].slot] + 1'b1;
+      end
       for (int s = 0; s < SLOTS; s++) begin
         if (run_load[s]) begin
-          run_pending_r[s] <= 1'b0;
+          sent_r[s] <= sent_r[s] + 1'b1;
         end
         if (decide_load[s]) begin
           decide_pending_r[s] <= 1'b0;
@@ -383,18 +442,10 @@ module alr_fd_sched
         if (cost_wins) begin
           best_cost_r[cost_tag.slot]  <= i_cost;
           best_index_r[cost_tag.slot] <= cost_tag.index;
-          if (cost_tag.index != 2'd0) begin
-            run_pending_r[cost_tag.slot] <= 1'b1;
-          end
         end
         if (cost_tag.last) begin
           decide_pending_r[cost_tag.slot] <= 1'b1;
         end
-      end
-
-      // first candidate waits for the port
-      if (fresh_request && !fresh_load) begin
-        run_pending_r[cand_tag_r[0].slot] <= 1'b1;
       end
 
       // intra 16x16 quadrants, one launched per cycle while the port keeps up
@@ -455,14 +506,6 @@ module alr_fd_sched
         cand_tag_r[stage] <= cand_tag_r[stage-1];
       end
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (fresh_load && (cand_tag_r[0].slot == SLOT_W'(s))) begin
-        sent_index_r[s] <= 2'd0;
-      end
-      if (run_load[s]) begin
-        sent_index_r[s] <= best_index_r[s];
-      end
-    end
   end
 
   assign o_idle = (mb_valid_r == '0) && (slot_busy_r == '0) && (pending_r == '0)
@@ -470,19 +513,20 @@ module alr_fd_sched
       && (cand_valid_r == '0) && !quad_ready_r;
 
   // quiet while open macroblocks only wait on commits, a free slot or a written report
-  // a setup becomes possible only after a commit, an open, a freed slot or the end of an
-  // Intra 16x16 macroblock, so the clock stays on one cycle after each of them instead of
-  // following the readiness logic, which is too deep for an input-to-output path
+  // a setup becomes possible only in the cycle of a commit, which its report enables, or after
+  // an open, a freed slot or the end of an Intra 16x16 macroblock, so the clock stays on one
+  // cycle after each of those instead of following the readiness logic, which is too deep for
+  // an input-to-output path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       wake_r <= 1'b0;
     end else begin
-      wake_r <= o_open || (decide_load != '0) || quad_load || i_commit_valid;
+      wake_r <= o_open || (decide_load != '0) || quad_load;
     end
   end
 
   assign o_busy = o_open || wake_r || (ref_valid_r != '0) || issue_active_r
-      || (cand_valid_r != '0) || (run_pending_r != '0) || (decide_pending_r != '0)
+      || (cand_valid_r != '0) || (run_waiting != '0) || (decide_pending_r != '0)
       || (whole_r != WHOLE_IDLE) || quad_ready_r || i_cost_valid || i_refs8_valid
       || i_commit_valid || i_written_valid;
 
@@ -543,8 +587,8 @@ module alr_fd_sched
 
   a_lowest_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_load_commit |-> lowest_ok[o_load_slot] && (sent_index_r[o_load_slot] == best_index_r[o_load_slot]))
-  else $error("decision for a candidate that is not the cheapest or not the last run");
+    o_load_commit |-> lowest_ok[o_load_slot] && all_sent[o_load_slot])
+  else $error("decision for a candidate that is not the cheapest or ahead of a run");
 
   a_issue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
