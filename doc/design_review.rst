@@ -1,11 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and
-the plan. They worked concrete cases through it and reported only faults they could show. A
-second reading of the plan and the requirements added cases 11 to 16. The table keeps each
-failing case, its severity, the fix (or the reason for none) and the test or run that covers it.
-A row whose test does not exist yet is also in the known-issues list of the README.
+The architecture was reviewed before design work by reviewers who had only the requirements and the
+plan. They worked concrete cases through it and reported only faults they could show. A second
+reading of the plan and the requirements added cases 11 to 16, and case 17 came from the loop
+measurements. The table keeps each failing case, its severity, the fix (or the reason for none) and
+the test or run that covers it. A row whose test does not exist yet is also in the known-issues list
+of the README.
 
 .. list-table::
    :header-rows: 1
@@ -78,14 +79,18 @@ A row whose test does not exist yet is also in the known-issues list of the READ
      - medium
      - The lag exceeds the number of macroblocks between ``alr_rc`` and the coder's count, and
        an assertion checks that ``alr_rc`` never waits in steady state.
-     - A capped frame with the assertion on.
+     - The lag is 16 macroblocks (encoding rules, Byte cap). Every top-level case checks the
+       steady-state rule from ``cap_wait`` in ``alr_rc`` and the coder's output handshake, and
+       ``top.cap`` runs capped frames with it on. The rate-control unit test (``rc.cap``)
+       checks it against its own count source.
    * - 9
      - A 16x16 job with a 16-byte cap cannot hold its SPS and PPS, and an 8K job with one
        macroblock per slice needs more header bytes than a 1 MB cap.
      - medium
      - A push whose cap is below the floor for its size and slice count is refused.
-     - Push tests at the floor and one below it. Until the cap is built every nonzero cap is
-       refused at push.
+     - Push tests at the floor and one below it in the ``regs`` unit test (18 sizes and slice
+       counts), in ``top.basic`` (job ``byte_cap``) and in ``top.cap``, with capped frames
+       checked against their cap.
    * - 10
      - A frame 8 macroblocks wide returns a row-buffer bank only after a whole row, so with
        300 cycles of latency fetch takes about 115 cycles per macroblock.
@@ -109,14 +114,19 @@ A row whose test does not exist yet is also in the known-issues list of the READ
      - medium
      - The cap count includes inserted bytes at a defined macroblock boundary, and the reserve
        and floor allow 3/2 of the remaining raw bytes.
-     - Comes with the byte cap.
+     - ``top.cap`` (the ``corner`` frame, whose reduced macroblocks leave ``00 00 03``
+       groups) and ``model_ffmpeg.cap``, which recounts every count from the stream.
    * - 13
      - Without I_PCM or a size limit, a macroblock of noise at QP 0 exceeds the High profile
        limit of 3,200 bits, which a hardware decoder may rely on.
      - medium
-     - A per-block bound on levels before dequantization, keeping the reconstruction exact, is
-       planned. Until then the limit is not enforced.
-     - Not yet built.
+     - Not enforced. A per-block bound that clips the large AC levels of busy blocks below
+       QP 22 was measured on the reference model: it kept the test content within the limit
+       but lost 2.8 dB against the exhaustive search at QP 12, and it is not provable on the
+       coder's per-bin bounds, so it was not adopted. Coding such macroblocks as I_PCM is the
+       planned fix.
+     - ``model_ffmpeg.cap_limit`` (a listed known failure) shows full macroblocks above the
+       3,200 bits that the byte cap assumes.
    * - 14
      - The loop budgets allow 48 and 56 enabled cycles per macroblock, which is 75% to 87.5%
        clock-enable duty where 70% is required at QP 37.
@@ -138,3 +148,15 @@ A row whose test does not exist yet is also in the known-issues list of the READ
      - A queue entry stays allocated until the host acknowledges its report, so four report
        slots suffice and a push never loses a report.
      - The report retention test of alr_regs.
+   * - 17
+     - Restarting reconstruction only once a later candidate's cost is known costs about 30
+       cycles per round trip, so an unpaired Intra 8x8 macroblock whose fourth candidate wins
+       every block cannot meet 96 cycles.
+     - high
+     - Every candidate enters reconstruction as soon as its prediction is ready, and the
+       decision names the winning rank. ``alr_rec`` keeps only the winner's results, so a
+       losing run writes nothing. This departs from the probability-based reconstruction of the
+       4320p60 H.264/AVC intra-frame encoder chip paper, Section II, which reconstructs a later
+       candidate only when its cost is lower.
+     - ``loop.default`` (winners at every rank, dropped runs), the ``fd_sched`` proofs and
+       ``top.perf``.
