@@ -304,6 +304,17 @@ module alr_cabac_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (OUTSTANDING_W + 1)'(ones_r) <= shadow_events_r)
   else $error("outstanding run of %0d bits above the events of the slice", ones_r);
+
+  // the two rules that the outstanding proof assumes of its input
+  a_shift_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_chunk_valid |-> 32'(i_info.shift) <= SHIFT_MAX)
+  else $error("chunk of %0d shifts", i_info.shift);
+
+  a_slice_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_events_r < (OUTSTANDING_W + 1)'(OUTSTANDING_LIMIT))
+  else $error("slice of %0d renormalization events", shadow_events_r);
 `endif
 
 `ifdef FORMAL

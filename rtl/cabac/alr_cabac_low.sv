@@ -251,6 +251,256 @@ module alr_cabac_low
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     chunk_valid_r |-> (chunk_r >> chunk_info_r.shift) <= CHUNK_W'(1))
   else $error("chunk %0h wider than its %0d shifts and a carry", chunk_r, chunk_info_r.shift);
+
+  // segment rules that the low update relies on
+  logic        segment_legal;
+  int unsigned legal_bypass;
+  int unsigned legal_flushes;
+
+  always_comb begin
+    segment_legal = i_seg.kind inside {SEG_BINS, SEG_START, SEG_END};
+    legal_bypass  = 0;
+    legal_flushes = 0;
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      legal_bypass = legal_bypass + 32'(i_seg.run_length[run]);
+      segment_legal &= (i_seg.run_bins[run] >> i_seg.run_length[run]) == '0;
+    end
+    segment_legal &= legal_bypass <= SEG_BYPASS;
+    segment_legal &= (i_seg.lead_range >= IRANGE_W'(256)) && (i_seg.lead_range <= IRANGE_W'(510));
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      legal_flushes = legal_flushes + 32'(i_seg.flush[lane]);
+      if (!i_seg.slot_valid[lane]) begin
+        segment_legal &= (i_seg.run_length[lane+1] == '0) && !i_seg.flush[lane];
+      end else begin
+        segment_legal &= (i_seg.range[lane] >= IRANGE_W'(256))
+                      && (i_seg.range[lane] <= IRANGE_W'(510));
+        segment_legal &= (i_seg.range_next[lane] >= IRANGE_W'(256))
+                      && (i_seg.range_next[lane] <= IRANGE_W'(510));
+        segment_legal &= (i_seg.range_next[lane] >> i_seg.shift[lane]) < i_seg.range[lane];
+        if (i_seg.flush[lane]) begin
+          segment_legal &= i_seg.lps[lane] && (i_seg.shift[lane] == RENORM_W'(7));
+        end else begin
+          segment_legal &= 32'(i_seg.shift[lane]) <= 6;
+        end
+      end
+    end
+    segment_legal &= legal_flushes <= 1;
+    if (i_seg.kind != SEG_BINS) begin
+      segment_legal &= (i_seg.slot_valid == '0) && (legal_bypass == 0);
+    end
+  end
+
+  a_segment_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_seg_valid |-> segment_legal)
+  else $error("segment breaks the rules of the low update");
+
+  // shadow segments beside the stages
+  segment_t  shadow_terms_seg_r;
+  segment_t  shadow_reduce_seg_r;
+  segment_t  shadow_half_seg_r;
+  seg_info_t shadow_info_r;
+  seg_info_t shadow_reduce_info_r;
+  seg_info_t shadow_half_info_r;
+  seg_info_t shadow_update_info_r;
+  seg_info_t shadow_chunk_info_r;
+  wide_t     shadow_total_r;
+  wide_t     shadow_half_total_r;
+  wide_t     shadow_update_r;
+  wide_t     shadow_chunk_r;
+
+  function automatic int unsigned slot_shifts(logic valid, logic [RENORM_W-1:0] shift, logic flush);
+    return valid ? 32'(shift) + (flush ? FLUSH_SHIFT : 0) : 0;
+  endfunction
+
+  // Positions are counted one shift at a time from the end of the segment. A run and the slot
+  // after it share a position, because a regular bin adds before its shifts.
+  function automatic logic [SEG_RUNS:0][SHIFT_W-1:0] serial_positions(
+      logic [SEG_SLOTS-1:0] slot_valid, logic [SEG_SLOTS-1:0][RENORM_W-1:0] shift,
+      logic [SEG_SLOTS-1:0] flush, logic [SEG_RUNS-1:0][SEG_BYPASS_W-1:0] run_length);
+    logic [ SEG_RUNS:0][SHIFT_W-1:0] result;
+    logic [SHIFT_W-1:0]              shifts;
+    shifts = '0;
+    for (int run = SEG_RUNS - 1; run >= 0; run--) begin
+      if (run < SEG_SLOTS) begin
+        for (
+            int step = 0; step < slot_shifts(slot_valid[run], shift[run], flush[run]); step++
+        ) begin
+          shifts = shifts + 1'b1;
+        end
+      end
+      result[run] = shifts;
+      for (int bin = 0; bin < 32'(run_length[run]); bin++) begin
+        shifts = shifts + 1'b1;
+      end
+    end
+    result[SEG_RUNS] = shifts;
+    return result;
+  endfunction
+
+  // bypass bins of a run coded one at a time from a low of zero, oldest bin on top
+  function automatic logic [PRODUCT_W-1:0] serial_run(logic [IRANGE_W-1:0] run_range,
+                                                      logic [SEG_BYPASS_W-1:0] length,
+                                                      logic [SEG_BYPASS-1:0] run_bins);
+    logic [PRODUCT_W-1:0] result;
+    result = '0;
+    for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+      if (bin < 32'(length)) begin
+        result = (result << 1) + (run_bins[bin] ? PRODUCT_W'(run_range) : '0);
+      end
+    end
+    return result;
+  endfunction
+
+  // bin-serial update of low over the segment, with the flush as two more shifts
+  wide_t serial_total;
+  logic  unused_half_info;
+
+  always_comb begin
+    logic [IRANGE_W-1:0] addend;
+    logic [IRANGE_W-1:0] run_range;
+    addend       = '0;
+    serial_total = wide_t'(low_r);
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      run_range = shadow_half_seg_r.lead_range;
+      if (run > 0) begin
+        run_range = shadow_half_seg_r.range_next[run-1];
+        if (shadow_half_seg_r.slot_valid[run-1]) begin
+          addend = shadow_half_seg_r.range[run-1] - (shadow_half_seg_r.range_next[run-1] >> shadow_half_seg_r.shift[run-1]);
+          if (shadow_half_seg_r.lps[run-1]) begin
+            serial_total = serial_total + wide_t'(addend);
+          end
+          for (
+              int step = 0;
+              step < slot_shifts(
+                  1'b1, shadow_half_seg_r.shift[run-1], shadow_half_seg_r.flush[run-1]
+              );
+              step++
+          ) begin
+            serial_total = serial_total << 1;
+          end
+        end
+      end
+      for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+        if (bin < 32'(shadow_half_seg_r.run_length[run])) begin
+          serial_total = (serial_total << 1) + (shadow_half_seg_r.run_bins[run][bin] ? wide_t'(run_range) : '0);
+        end
+      end
+    end
+  end
+
+  assign unused_half_info = ^{shadow_half_seg_r.kind, shadow_half_seg_r.mb_end, shadow_half_seg_r.stop,
+                             shadow_half_seg_r.bin_total, shadow_half_seg_r.slice};
+
+  // fields of the segment that travel beside the stages
+  seg_info_t input_info;
+
+  always_comb begin
+    logic [SEG_RUNS:0][SHIFT_W-1:0] position;
+    position = serial_positions(i_seg.slot_valid, i_seg.shift, i_seg.flush, i_seg.run_length);
+    input_info = '{
+        kind: i_seg.kind,
+        shift: position[SEG_RUNS],
+        mb_end: i_seg.mb_end,
+        stop: i_seg.stop,
+        bin_total: i_seg.bin_total,
+        slice: i_seg.slice
+    };
+  end
+
+  // terms against the segment
+  logic terms_ok;
+
+  always_comb begin
+    logic [SEG_RUNS:0][SHIFT_W-1:0] position;
+    position = serial_positions(
+      shadow_terms_seg_r.slot_valid,
+      shadow_terms_seg_r.shift,
+      shadow_terms_seg_r.flush,
+      shadow_terms_seg_r.run_length
+    );
+    terms_ok = terms_r.shift == position[SEG_RUNS];
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      terms_ok &= terms_r.addend[lane] == ((shadow_terms_seg_r.slot_valid[lane]
+                                            && shadow_terms_seg_r.lps[lane])
+          ? IRANGE_W'(shadow_terms_seg_r.range[lane]
+                      - (shadow_terms_seg_r.range_next[lane] >> shadow_terms_seg_r.shift[lane]))
+          : '0);
+    end
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      terms_ok &= terms_r.position[run] == position[run];
+      terms_ok &= terms_r.run_value[run] == serial_run(
+          (run == 0) ? shadow_terms_seg_r.lead_range : shadow_terms_seg_r.range_next[(run+SEG_SLOTS-1)%SEG_SLOTS],
+          shadow_terms_seg_r.run_length[run],
+          shadow_terms_seg_r.run_bins[run]
+      );
+    end
+  end
+
+  // sum of the placed terms, for the tree
+  wide_t terms_total;
+
+  always_comb begin
+    terms_total = '0;
+    for (int index = 0; index < TERMS; index++) begin
+      terms_total = terms_total + term[index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_valid) begin
+      shadow_terms_seg_r <= i_seg;
+      shadow_info_r      <= input_info;
+    end
+    if (terms_valid_r) begin
+      shadow_reduce_seg_r  <= shadow_terms_seg_r;
+      shadow_reduce_info_r <= shadow_info_r;
+      shadow_total_r       <= terms_total;
+    end
+    if (reduce_valid_r) begin
+      shadow_half_seg_r   <= shadow_reduce_seg_r;
+      shadow_half_info_r  <= shadow_reduce_info_r;
+      shadow_half_total_r <= sum_r + carry_r;
+    end
+    if (half_valid_r) begin
+      shadow_update_info_r <= shadow_half_info_r;
+      shadow_update_r      <= serial_total;
+    end
+    if (update_valid_r) begin
+      shadow_chunk_info_r <= shadow_update_info_r;
+      shadow_chunk_r      <= shadow_update_r;
+    end
+  end
+
+  a_terms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    terms_valid_r |-> terms_ok && (terms_r.kind == shadow_info_r.kind))
+  else $error("terms stage does not hold the addends, run values and positions of its segment");
+
+  a_tree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    reduce_valid_r |-> (sum_r + carry_r == shadow_total_r) && (reduce_info_r == shadow_reduce_info_r))
+  else $error("carry-save pair differs from the sum of the terms");
+
+  a_split_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    half_valid_r |-> ({total_high, total_low_r[SPLIT-1:0]} == shadow_half_total_r)
+        && (half_info_r == shadow_half_info_r))
+  else $error("split add differs from the carry-save pair");
+
+  a_low_serial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    update_valid_r |-> (low_r == ((update_info_r.kind == SEG_START) ? '0
+        : shadow_update_r[LOW_W-1:0])) && (low_top_r == shadow_update_r[LOW_W-1]))
+  else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_update_r[LOW_W-1:0]);
+
+  a_chunk_serial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    chunk_valid_r |-> (chunk_r == shadow_chunk_r[WIDE_W-1:LOW_W])
+        && (chunk_low_top_r == shadow_chunk_r[LOW_W-1]) && (chunk_info_r == shadow_chunk_info_r))
+  else
+    $error(
+        "chunk %0h differs from the bin-serial update %0h", chunk_r, shadow_chunk_r[WIDE_W-1:LOW_W]
+    );
 `endif
 
 endmodule

@@ -239,6 +239,192 @@ module alr_cabac_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     issue |-> BYP_BUFFER_W'(used) <= buffer_count_r)
   else $error("segment takes more bypass bins than held");
+
+  a_coded_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_coded_valid && !token |-> (i_coded.count != '0) && (32'(i_coded.count) <= SEG_SLOTS))
+  else $error("group of %0d results", i_coded.count);
+
+  logic results_in_range;
+
+  always_comb begin
+    results_in_range = 1'b1;
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      if (lane < 32'(i_coded.count)) begin
+        results_in_range &= (i_coded.results[lane].range >= IRANGE_W'(256))
+                         && (i_coded.results[lane].range <= IRANGE_W'(510));
+        results_in_range &= (i_coded.results[lane].range_next >= IRANGE_W'(256))
+                         && (i_coded.results[lane].range_next <= IRANGE_W'(510));
+      end
+    end
+  end
+
+  a_result_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_coded_valid && !token |-> results_in_range)
+  else $error("stage 2 result with a range outside 256 to 510");
+
+  // shadow of the bypass stream and of the group each segment came from
+  localparam int unsigned STREAM = 4 * SEG_BYPASS;
+  localparam int unsigned STREAM_W = $clog2(STREAM);
+
+  logic        [        STREAM-1:0] shadow_stream_r;
+  logic        [      STREAM_W-1:0] shadow_in_r;
+  logic        [      STREAM_W-1:0] shadow_out_r;
+  logic        [   BYP_COUNT_W-1:0] shadow_owed_r;
+  logic        [        LANE_W-1:0] shadow_lane_r;
+  logic        [      IRANGE_W-1:0] shadow_range_r;
+  hpc_result_t [     SEG_SLOTS-1:0] shadow_results_r;
+  logic        [REG_LANE_CNT_W-1:0] shadow_count_r;
+
+  logic        [      STREAM_W-1:0] shadow_out_nxt;
+  logic        [   BYP_COUNT_W-1:0] shadow_owed_nxt;
+  logic        [        LANE_W-1:0] shadow_lane_nxt;
+  logic        [      IRANGE_W-1:0] shadow_range_nxt;
+  logic                             order_ok;
+  logic                             values_ok;
+  logic                             fields_ok;
+  logic                             runs_clean;
+  logic                             buffer_ok;
+  int unsigned                      bypass_total;
+
+  // segment against the group and the bypass stream
+  always_comb begin
+    logic [BYP_COUNT_W-1:0] owed;
+    logic [   STREAM_W-1:0] position;
+
+    order_ok         = 1'b1;
+    values_ok        = 1'b1;
+    fields_ok        = seg_r.lead_range == shadow_range_r;
+    runs_clean       = 1'b1;
+    bypass_total     = 0;
+    owed             = shadow_owed_r;
+    position         = shadow_out_r;
+    shadow_lane_nxt  = shadow_lane_r;
+    shadow_range_nxt = shadow_range_r;
+
+    for (int run = 0; run < SEG_RUNS; run++) begin
+      bypass_total = bypass_total + 32'(seg_r.run_length[run]);
+      runs_clean &= (seg_r.run_bins[run] >> seg_r.run_length[run]) == '0;
+    end
+
+    if (seg_r.kind != SEG_BINS) begin
+      order_ok &= (seg_r.slot_valid == '0) && (bypass_total == 0);
+      order_ok &= (owed == '0) && (shadow_lane_r == '0);
+      if (seg_r.kind == SEG_START) begin
+        shadow_range_nxt = IRANGE_INIT;
+      end
+    end else begin
+      order_ok &= BYP_COUNT_W'(seg_r.run_length[0]) <= owed;
+      owed = owed - BYP_COUNT_W'(seg_r.run_length[0]);
+      for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+        if (bin < 32'(seg_r.run_length[0])) begin
+          values_ok &= seg_r.run_bins[0][bin] == shadow_stream_r[position];
+          position = position + 1'b1;
+        end
+      end
+
+      for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+        if (seg_r.slot_valid[lane]) begin
+          order_ok &= (owed == '0) && (32'(shadow_lane_nxt) == lane);
+          order_ok &= BYP_COUNT_W'(seg_r.run_length[lane+1])
+                   <= shadow_results_r[lane].tag.bypass_count;
+          owed = shadow_results_r[lane].tag.bypass_count - BYP_COUNT_W'(seg_r.run_length[lane+1]);
+          shadow_lane_nxt = shadow_lane_nxt + 1'b1;
+          fields_ok &= seg_r.lps[lane] == shadow_results_r[lane].lps;
+          fields_ok &= seg_r.range[lane] == shadow_results_r[lane].range;
+          fields_ok &= seg_r.range_next[lane] == shadow_results_r[lane].range_next;
+          fields_ok &= seg_r.shift[lane] == shadow_results_r[lane].shift;
+          fields_ok &= seg_r.flush[lane]
+                    == ((shadow_results_r[lane].kind == KIND_TERMINATE)
+                        && shadow_results_r[lane].bin);
+          shadow_range_nxt = shadow_results_r[lane].range_next;
+          for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
+            if (bin < 32'(seg_r.run_length[lane+1])) begin
+              values_ok &= seg_r.run_bins[lane+1][bin] == shadow_stream_r[position];
+              position = position + 1'b1;
+            end
+          end
+        end else begin
+          order_ok &= seg_r.run_length[lane+1] == '0;
+          fields_ok &= !seg_r.flush[lane];
+        end
+      end
+
+      if ((owed == '0) && (32'(shadow_lane_nxt) == 32'(shadow_count_r))) begin
+        shadow_lane_nxt = '0;
+      end
+    end
+
+    shadow_owed_nxt = owed;
+    shadow_out_nxt  = position;
+  end
+
+  // The merge shifts its buffer when it issues, a cycle before the segment shows, so the
+  // buffer is compared with the stream past the segment in flight.
+  always_comb begin
+    logic [STREAM_W-1:0] issued;
+    issued    = seg_valid_r ? shadow_out_nxt : shadow_out_r;
+    buffer_ok = STREAM_W'(shadow_in_r - issued) == STREAM_W'(buffer_count_r);
+    for (int index = 0; index < BYP_BUFFER; index++) begin
+      if (index < 32'(buffer_count_r)) begin
+        buffer_ok &= buffer_r[BYP_BUFFER-1-index] == shadow_stream_r[issued+STREAM_W'(index)];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      shadow_in_r    <= '0;
+      shadow_out_r   <= '0;
+      shadow_owed_r  <= '0;
+      shadow_lane_r  <= '0;
+      shadow_range_r <= IRANGE_INIT;
+    end else begin
+      if (o_byp_pop) begin
+        for (int lane = 0; lane < BYP_LANES; lane++) begin
+          if (lane < 32'(i_byp_count)) begin
+            shadow_stream_r[shadow_in_r+STREAM_W'(lane)] <= i_byp_bins[lane];
+          end
+        end
+        shadow_in_r <= shadow_in_r + STREAM_W'(i_byp_count);
+      end
+      if (seg_valid_r) begin
+        shadow_out_r   <= shadow_out_nxt;
+        shadow_owed_r  <= shadow_owed_nxt;
+        shadow_lane_r  <= shadow_lane_nxt;
+        shadow_range_r <= shadow_range_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      shadow_results_r <= i_coded.results;
+      shadow_count_r   <= i_coded.count;
+    end
+  end
+
+  a_bypass_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) seg_valid_r |-> values_ok)
+  else $error("bypass bins of the segment out of stream order");
+
+  a_regular_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) seg_valid_r |-> order_ok)
+  else $error("regular bin before the bypass bins owed to the bin before it");
+
+  a_segment_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) seg_valid_r |-> fields_ok)
+  else $error("segment does not keep the range, shift or LPS flag of its results");
+
+  a_segment_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    seg_valid_r |-> (bypass_total <= SEG_BYPASS) && runs_clean)
+  else $error("segment of %0d bypass bins or with bits above a run", bypass_total);
+
+  a_buffer_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) buffer_ok)
+  else $error("bypass buffer does not hold the next bins of the stream");
 `endif
 
 endmodule
