@@ -437,13 +437,16 @@ second figure is below 3.
 Assertions
 ~~~~~~~~~~
 
-The RTL checks that the range stays within 256 to 510 in stage 2, that the outstanding run stays
+The RTL checks that every stage 2 result has a range within 256 to 510 where it enters the
+merge, that the outstanding run stays
 below 2^33 - 8 and below the events of the slice, that a carry always finds a 0 to take it,
 that the first bit of a slice is a 0, that the shift and chunk of a segment fit their widths,
 that the bypass buffer holds no bit beyond its count and never gives more bins than it holds,
 that a slice token meets no half-taken group, that only a slice start is accepted outside a
 slice and no bin follows the terminate bin that ends it, that the descriptor FIFO never
-overruns, and that every input and output group is held while stalled.
+overruns, and that every input and output group is held while stalled. The properties proved
+on stage 3 run as concurrent assertions as well, as listed under Proved properties in
+simulation.
 
 Verification
 ~~~~~~~~~~~~
@@ -483,11 +486,8 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
-``SYNTHESIS`` defined. The outstanding bound also runs as a concurrent assertion inside
-``alr_cabac_emit`` in every test, and the bypass order in the ``cabac`` testbench. The checks
-that ``cabac_merge`` adds on the fields and ranges of a segment, and the low-update properties,
-are not written as concurrent assertions. In simulation the low update is checked only through
-the bytes compared with ``cabac_ref``. The times are wall clock, from one run of each job on
+``SYNTHESIS`` defined, so they never see the shadow logic of the concurrent assertions. The
+times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
 while other work kept the machine's load average between 7 and 20 on its 8 cores.
@@ -609,6 +609,64 @@ step was stopped after 3 minutes (smtbmc bitwuzla), a nine-term Horner evaluatio
 sum of its terms after 2 minutes (smtbmc yices), the carry-save pair against a chain of eight
 adders ran past 5 minutes (smtbmc yices and smtbmc bitwuzla), and walks that took a whole
 column or a whole bin per cycle were stopped after 3 to 6 minutes.
+
+Proved properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property of the stage 3 jobs that can be stated on a module's own signals is also a
+concurrent assertion at the end of that module, and runs in the ``cabac`` tests and in every
+top-level test. The shadow logic they need is placed under ``ifndef SYNTHESIS``. An assumption of a job on its input
+becomes an assertion where the driving module sees it, so the rules that one proof takes from
+another are checked in simulation too.
+
+The merge keeps a copy of the last 32 bypass bins it has taken and compares every bin of every
+run with it, where the proof follows a single marked bin. It also keeps the run owed, the next
+lane and the range of the last regular bin, stepped by the segments it issues. The low update
+carries each segment beside its stages and codes it bin by bin from the low of the update
+stage, with the flush as two more shifts. Positions are counted one shift at a time from the
+end of the segment, and each run value is its bins coded one at a time from a low of zero.
+
+================================= ======================================== ====================================
+Job                               Concurrent assertions                    Left to the proof
+================================= ======================================== ====================================
+``cabac/cabac_outstanding``       ``alr_cabac_emit``:                      None
+                                  ``a_outstanding_limit`` and
+                                  ``a_outstanding_bounded``. Its
+                                  assumptions as ``a_shift_limit`` and
+                                  ``a_slice_events``
+``cabac/cabac_merge``             ``alr_cabac_merge``: ``a_bypass_order``, The equality of the merge's run
+                                  ``a_regular_order``,                     owed, lane and range with the
+                                  ``a_segment_fields``,                    harness's copies. It only
+                                  ``a_segment_bypass`` and                 strengthens the induction, and a
+                                  ``a_buffer_stream``. Its group rule as   wrong value shows in the order or
+                                  ``a_coded_count``                        fields of a later segment
+``cabac/cabac_low``               ``alr_cabac_low``: ``a_terms``,          None
+                                  ``a_tree``, ``a_split_add``,
+                                  ``a_low_serial``, ``a_chunk_serial``,
+                                  ``a_shift_bound`` and ``a_chunk_bound``.
+                                  Its segment rules as ``a_segment_legal``
+``cabac/cabac_low_tree``          ``a_tree`` on the terms of every segment The tree for any nine terms and any
+                                                                           tenth word, which are free inputs of
+                                                                           the harness
+``cabac/cabac_low_serial``        ``a_low_serial`` and ``a_chunk_serial``  The walk of one full adder per step,
+                                                                           which only serves the induction
+``cabac/cabac_low_place``         ``a_terms`` (positions)                  None
+``cabac/cabac_low_run``           ``a_terms`` (run values)                 Every range, length and value in one
+                                                                           step, which are free inputs of the
+                                                                           harness
+``cabac_hpc/cabac_hpc_range``     ``alr_cabac_merge``: ``a_result_range``  The range register never holding
+                                                                           511. The register is in
+                                                                           ``alr_cabac_hpc_range``, which has
+                                                                           no assertion on it
+``cabac_hpc/cabac_hpc_contexts``  Input rules only: ``a_bin_count`` in     Equality with the one-bin procedure
+                                  ``alr_cabac_front``, ``a_bin_range`` and of the harness. In simulation
+                                  ``a_slice_order`` in ``alr_cabac_hpc``   ``cabac_hpc`` compares every result
+                                                                           with ``hpc_ref`` instead
+``cabac_hpc/cabac_hpc_update``    As ``cabac_hpc_contexts``                As ``cabac_hpc_contexts``
+``cabac_hpc/cabac_hpc_miter``     None                                     A cover trace, not a property
+``cabac/onebin_arith``            None                                     The one-bin reference coder, which
+                                                                           is not part of the design
+================================= ======================================== ====================================
 
 Proofs that have not closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
