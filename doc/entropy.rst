@@ -658,10 +658,10 @@ Job                               Concurrent assertions                    Left 
                                                                            511. The register is in
                                                                            ``alr_cabac_hpc_range``, which has
                                                                            no assertion on it
-``cabac_hpc/cabac_hpc_contexts``  Input rules only: ``a_bin_count`` in     Equality with the one-bin procedure
-                                  ``alr_cabac_front``, ``a_bin_range`` and of the harness. In simulation
-                                  ``a_slice_order`` in ``alr_cabac_hpc``   ``cabac_hpc`` compares every result
-                                                                           with ``hpc_ref`` instead
+``cabac_hpc/cabac_hpc_contexts``  Input rules only: ``a_count_range`` in   Equality with the one-bin procedure
+                                  ``alr_cabac_hpc_window``,                of the harness. In simulation
+                                  ``a_bin_range`` and ``a_slice_order`` in ``cabac_hpc`` compares every result
+                                  ``alr_cabac_hpc``                        with ``hpc_ref`` instead
 ``cabac_hpc/cabac_hpc_update``    As ``cabac_hpc_contexts``                As ``cabac_hpc_contexts``
 ``cabac_hpc/cabac_hpc_miter``     None                                     A cover trace, not a property
 ``cabac/onebin_arith``            None                                     The one-bin reference coder, which

@@ -132,11 +132,6 @@ module alr_cabac_front
     i_reg_valid |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
   else $error("group index %0d beyond its count", index_r);
 
-  a_bin_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_bin_valid |-> (o_bin_count != '0) && (32'(o_bin_count) <= GROUP))
-  else $error("%0d bins offered to the range coder", o_bin_count);
-
   a_bins_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_bin_valid && !i_bin_ready |=> o_bin_valid && $stable(
