@@ -668,6 +668,34 @@ Job                               Concurrent assertions                    Left 
                                                                            is not part of the design
 ================================= ======================================== ====================================
 
+Every new group was run once against a fault applied to a copy of the tree, never to the tree
+itself, with ``cabac.stall``. In the copies with an order fault the testbench's own bypass-order
+check was turned off, because it reports the same segment first. Where several assertions are
+named, the run was repeated with ``+verilator+error+limit+20`` to see all of them.
+``a_shift_limit`` and ``a_slice_events`` were not faulted. A wrong shift meets ``a_shift_bound``
+in ``alr_cabac_low`` first, and a slice of 2^33 - 8 events cannot be simulated.
+
+============================================ ============================================================
+Fault                                        Assertions that fired
+============================================ ============================================================
+Run window of a slot read one bin late       ``a_bypass_order``
+Lane after a taken lane skipped              ``a_regular_order``
+Lead range of every segment set to 510       ``a_segment_fields``
+Segment budget of 9 bypass bins              ``a_buffer_stream``, then ``a_segment_bypass`` and
+                                             ``a_bypass_order``
+Bit set above the lead run                   ``a_segment_legal`` and ``a_segment_bypass``
+Flush flag on an empty slot                  ``a_segment_legal`` and ``a_segment_fields``
+New bypass group placed one bin late         ``a_buffer_clean`` and ``a_buffer_stream``
+Range register of stage 2 started at 511     ``a_result_range``
+Result count raised by 4                     ``a_coded_count``
+Total shift without the lead run             ``a_terms``
+Run value from bins shifted by one           ``a_terms``
+Majority term of the three-to-two adder cut  ``a_tree``
+Carry between the halves of the add dropped  ``a_split_add``
+Bit 0 of low cleared                         ``a_low_serial``
+Carry out of the low update dropped          ``a_chunk_serial``
+============================================ ============================================================
+
 Proofs that have not closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
