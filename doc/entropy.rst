@@ -654,10 +654,9 @@ Job                               Concurrent assertions                    Left 
 ``cabac/cabac_low_run``           ``a_terms`` (run values)                 Every range, length and value in one
                                                                            step, which are free inputs of the
                                                                            harness
-``cabac_hpc/cabac_hpc_range``     ``alr_cabac_merge``: ``a_result_range``  The range register never holding
-                                                                           511. The register is in
-                                                                           ``alr_cabac_hpc_range``, which has
-                                                                           no assertion on it
+``cabac_hpc/cabac_hpc_range``     ``alr_cabac_merge``: ``a_result_range``, None
+                                  ``alr_cabac_hpc_range``:
+                                  ``a_range_normal``
 ``cabac_hpc/cabac_hpc_contexts``  Input rules only: ``a_count_range`` in   Equality with the one-bin procedure
                                   ``alr_cabac_hpc_window``,                of the harness. In simulation
                                   ``a_bin_range`` and ``a_slice_order`` in ``cabac_hpc`` compares every result

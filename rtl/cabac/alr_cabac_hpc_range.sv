@@ -162,4 +162,11 @@ module alr_cabac_hpc_range
   assign o_results = results_r;
   assign o_idle    = !group_valid_r && !out_valid_r;
 
+`ifndef SYNTHESIS
+  // the stored range holds bits 7:0, so 8'hff would be 511
+  a_range_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_r != 8'hff)
+  else $error("range register above 510");
+`endif
+
 endmodule
