@@ -46,8 +46,9 @@ under known issues.
 - Coarse decision by SAD with a block-size rule that weighs Intra 16x16 against the sum of the
   8x8 costs, and four ranked candidates per 8x8 block.
 - The interlaced luma loop: the 8x8 blocks of two open macroblocks are issued by readiness, fine
-  decision by SATD with lambda-weighted mode bits runs beside reconstruction, reconstruction
-  starts on the first candidate and restarts when a later one is cheaper, and an Intra 16x16
+  decision by SATD with lambda-weighted mode bits runs beside reconstruction, every candidate
+  enters reconstruction as soon as it is predicted and only the cheapest one is written, and an
+  Intra 16x16
   macroblock commits its right column first.
 - A syntax-element unit that produces four regular bins per cycle with bypass bins on their own
   channel, and the four-bin arithmetic coder: pre-normalized LPS ranges, hybrid path coverage,
@@ -56,6 +57,10 @@ under known issues.
 - Fixed-QP and target-bits rate control: a row QP from a buffer model on the exact bits through
   row r-2, an activity-adaptive offset per macroblock, clamps to the job's QP range, and
   `mb_qp_delta` with QP prediction across macroblocks and slices.
+- The hard byte cap: a count of the stream bytes at the end of every macroblock, including
+  headers and emulation prevention, from `alr_nal` to `alr_rc`, a decision 16 macroblocks later
+  that codes the rest of the frame in a reduced form (QP 51, Intra 16x16 DC, no residual) once
+  a proven reserve would no longer fit, a push floor, and the report status FRAME_CAP_REACHED.
 - SPS, PPS and slice headers, frame cropping, slices of any size, emulation prevention across
   the header boundary, `cabac_zero_word` padding, and a ring writer with bursts that never cross
   4 KB or the ring end.
@@ -89,24 +94,27 @@ is reported without failing the run.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`) |
+| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`, `top.coder`, `top.qp`, `top.rate_accuracy`, `top.cap`) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
 | Rate-controlled model streams decoded by ffmpeg | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.target`) |
-| Pixel-pipeline cycles per macroblock, average | at most 64 | 69.7 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, maximum | at most 96 | 130 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 85.9 | `make test` (`top.perf`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.72 | `make test` (`top.perf`) |
+| Capped frames, bytes in the ring against BYTE_CAP | never above | never above, in every capped case | `make test` (`top.cap`, `model_ffmpeg.cap`) |
+| Push floor of a 176x144 job in one slice, and the frame at that cap | (stated, no target) | 13,663 bytes, 83 of 99 macroblocks reduced, 1,684 bytes written | `make test` (`top.cap`) |
+| Pixel-pipeline cycles per macroblock, average | at most 64 | 61.2 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, maximum | at most 96 | 106 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 74.8 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.71 | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.999 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 51.9% / 43.0% / 56.0% / 77.0% | `make test` (`top.perf`) |
-| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 45.3 / 59.1 | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 49.5% / 41.3% / 52.8% / 76.4% | `make test` (`top.perf`) |
+| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 43.8 / 56.2 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.36% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 27 | at most 3% more, at most 0.1 dB lower | 0.56% fewer, 0.086 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 37 | at most 3% more, at most 0.1 dB lower | 0.82% more, 0.112 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 51 | at most 3% more, at most 0.1 dB lower | 1.36% more, 0.067 dB lower | `make test` (`model_ffmpeg.efficiency`) |
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
+| Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
@@ -120,40 +128,64 @@ rate control and the present clock enables, and has not been repeated.
 | `alr_regs` | +341.7 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd` | +329.2 ps | `make synth SYN_UNIT=cd` |
-| `alr_rc` | +62.1 ps | `make synth SYN_UNIT=rc` |
-| `alr_fd` | +193.5 ps | `make synth SYN_UNIT=fd` |
-| `alr_rec` | +103.2 ps | `make synth SYN_UNIT=rec` |
+| `alr_rc` | +57.8 ps | `make synth SYN_UNIT=rc` |
+| `alr_fd` | +151.0 ps | `make synth SYN_UNIT=fd` |
+| `alr_rec` | +137.4 ps | `make synth SYN_UNIT=rec` |
 | `alr_chroma` | +144.7 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se` | +198.5 ps | `make synth SYN_UNIT=se` |
 | `alr_cabac` | +111.8 ps | `make synth SYN_UNIT=cabac` |
-| `alr_nal` | +454.0 ps | `make synth SYN_UNIT=nal` |
+| `alr_nal` | +9.1 ps | `make synth SYN_UNIT=nal` |
 
 ## Known issues
 
 Each line is a feature not yet built, a missed target or a failing test, with its reason.
 
-- The pixel pipeline averages 69.7 cycles per macroblock with a maximum of 130 (targets 64 and
-  96), and the frame alternating Intra 16x16 and Intra 8x8 averages 85.9. On entropy-bound
-  frames `alr_se` frees one coefficient slot at a time, so the second macroblock of a pair
-  cannot open and macroblocks run alone. The meter counts slot-wait cycles only for the oldest
-  macroblock, so that waiting shows up as loop time. An unpaired Intra 8x8 macroblock whose
-  fourth candidate wins every block takes up to 132 cycles in the loop test.
-- `alr_fd` and `alr_rec` are enabled 45.3 and 59.1 cycles per macroblock at QP 37 (target 44).
-  `alr_rec` is busy for most of the loop time.
-- The enable duty of `alr_cabac` at QP 37 is 77.0% (target 70%). `quadrants_37` is bound by
+- The pixel pipeline meets its average (61.2 cycles per macroblock) but not its maximum (106,
+  target 96), and the frame alternating Intra 16x16 and Intra 8x8 averages 74.8 (target 64).
+  After the loop has run empty, the first macroblock issues blocks 0 and 1 alone and needs four
+  decision round trips before its last coefficient words are written. In the alternating frame
+  an Intra 8x8 macroblock has no partner, and the 32 coefficient-word writes of the Intra 16x16
+  macroblock before it delay its first commit. A queue in the coefficient writer of `alr_rec`
+  would help both and is not built.
+- `alr_rec` is enabled 56.2 cycles per macroblock at QP 37 (target 44). Its pipeline or writer
+  holds a block in almost every cycle of the loop time.
+- Reconstruction starts every candidate as soon as it is predicted and keeps only the winner's
+  results. The 4320p60 H.264/AVC intra-frame encoder chip paper, Section II, reconstructs a
+  later candidate only once its cost is known to be lower, which costs about 30 cycles per
+  round trip here and cannot meet 96 cycles for an unpaired Intra 8x8 macroblock (design review
+  case 17). The losing runs toggle the datapath of `alr_rec` without writing anything.
+- The enable duty of `alr_cabac` at QP 37 is 76.4% (target 70%). `quadrants_37` is bound by
   entropy coding and keeps the coder clocked for 93% of its frame window, so the target would
   need `mandelbrot_37` coded at 7.2 bins per cycle or more, above what the four-bin range coder
   takes (`doc/entropy.rst`, Throughput).
+- Stage 3 of the coder keeps no clock while the stages before it are empty, so the bit count of
+  a macroblock can wait for the first bins of the next macroblock of its slice. In a frame one
+  macroblock wide under target-bits rate control, macroblock r then gets its QP only once
+  macroblock r - 1 has reached the coder.
 - The 12-bin miter of the whole four-bin coder against the one-bin coder is not built. Stages
-  1 and 2 are proved equal to it on their own, and stage 3 is checked against the model's coder
-  in simulation only. A bounded check of the low update against bin-by-bin updates did not
-  finish its first step in 10 minutes. The bypass-order proof is bounded at depth 6.
-- The hard byte cap is not built, and a nonzero BYTE_CAP is refused at push.
+  1 and 2, the bypass merge and the low update of stage 3 are proved, but `alr_cabac_emit` and
+  `alr_cabac_pack` are checked against the standard in simulation only, and the join of the
+  parts is not built. One step of the low-update argument (a run product is the sum of its
+  partial products) is shown on paper only.
 - The High-profile limit of 3,200 bits per macroblock is not enforced (design review case 13).
+  A bound that clips the large AC levels of busy blocks below QP 22 kept the test content within
+  the limit on the reference model but lost 2.8 dB against the exhaustive search at QP 12, and
+  it cannot be proved on the coder's per-bin bounds, so it was not adopted. Coding such
+  macroblocks as I_PCM is the planned fix. Uniform noise reaches 3,208 bits per macroblock at
+  QP 18 and more below.
+- The byte cap assumes that a macroblock coded in full takes at most 3,200 bits (`FB` in the
+  encoding rules, Byte cap). Because the limit above is not enforced, a capped frame of noise at
+  QP 18 or below can exceed its cap, and `model_ffmpeg.cap_limit`, in which the model stops on
+  that bound, fails.
+- The byte cap is conservative. The reserve covers 16 macroblocks at 3,200 bits and every later
+  one at 64 bits, each with 3/2 for emulation prevention, so the floor of a 176x144 job is
+  13,663 bytes although the frame coded in full takes 4,374 bytes, and at that cap 83 of its
+  99 macroblocks are reduced (`top.cap`).
 - The buffer model of rate control steers towards the target but does not bound a frame.
   Content whose detail sits in a few rows missed by up to 2.6 times the target
-  (`model_ffmpeg.target`).
+  (`model_ffmpeg.target`), and the RTL frames of `top.rate_accuracy` came within 0.87 to 2.99
+  times their target.
 - The push check of slices per picture assumes the shortest picture interval that the level
   allows for the frame size, so a host that sends frames more slowly is refused slice counts
   that the level would allow. Its SliceRate values have not been checked against the level
@@ -164,14 +196,18 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - Under the current block-size rule the longest run of Intra 8x8 blocks won by their fourth
   candidate found in the generated content, with the frame ending in Intra 8x8, is three blocks,
   so `top.basic` (job `fourth`) requires a run of three.
-- No top-level case has a frame in which every Intra 8x8 macroblock has a coded block pattern
-  of 0 after a QP change. `top.rate` has one such macroblock.
+- A frame in which every Intra 8x8 macroblock has a coded block pattern of 0 after a QP change
+  exists only one macroblock wide (`top.qp`). In wider frames the first macroblock row always
+  carries residual, because it has no top neighbour.
 - The whole-design synthesis missed the period by 74.5 ps in the quantizer and dequantizer
-  multiplies of `alr_rec`, on the earlier RTL. `alr_rec` alone meets it on this tree (+103.2 ps)
-  after its QP split was moved ahead of the multiply, but the whole design has not been
-  synthesized again (about 2.5 hours on the shared machine).
+  multiplies of `alr_rec`, on the RTL before the interlaced loop, the four-bin coder, rate
+  control and the byte cap. `alr_rec` alone meets it on this tree (+137.4 ps), but the whole
+  design has not been synthesized on this tree.
 - The paths from one unit's ready or valid into another unit's clock-gate enable have been timed
   only in the whole-design run on the earlier RTL.
+- `alr_se` keeps its clock while its transfers wait for `alr_cabac` (its regular queue,
+  generator and item FIFO count as busy while they only wait on downstream). `top.perf` does not
+  print its duty.
 - Dropping `release_r` from the clock enable of `alr_cd` is not caught by its test. By reasoning
   the term is redundant, but this has not been proved.
 - Mutant row 38 (an extra pass of an SATD loop in `alr_fd_satd`) survives its test and is
@@ -179,4 +215,5 @@ Each line is a feature not yet built, a missed target or a failing test, with it
   equivalence proof that settled its twin, row 30, did not finish on this module.
 - `make pnr`, the gate-level simulation of the netlist and line and branch coverage have not
   been run.
+- `model_ffmpeg.cap_limit` fails, as described above.
 - `top.targets` fails: it enforces the targets above that are still missed.
