@@ -93,66 +93,68 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` was run on an earlier state of the RTL, before the interlaced loop,
-the four-bin coder, rate control and the present clock enables were added, with the memory of the flow capped at 14 GB by
-``prlimit --as`` and at nice level 10 on a shared eight-core machine. Synthesis took 2 hours
-32 minutes and peaked at 5.1 GB of resident memory. Most of that time is the mapping by ABC,
-which handles the 69 kept modules one at a time. The timing report took 4 minutes and 5.3 GB.
+``make synth`` of ``alr_top`` was last run on the RTL with the interlaced loop, the four-bin
+coder, target-bits rate control and the clock enables, but before the byte cap, the
+reconstruction of every candidate and the stage 3 hold of ``alr_cabac`` were added. The memory of
+the flow was capped at 15 GB by ``prlimit --as`` and the run was at nice level 5 on a shared
+eight-core machine. Synthesis took 2 hours 13 minutes and peaked at 5.4 GB of resident memory.
+Most of that time is the mapping by ABC, which handles the kept modules one at a time. The
+timing report took 4 minutes.
 
 ======================================= ==============================
 Figure                                  Value
 ======================================= ==============================
-Cells, macros included                  1,456,528
-Area                                    323,345 µm²
+Cells, macros included                  1,619,205
+Area                                    342,586 µm²
 ``fakeram_256x128``                     98
 ``fakeram7_256x32``                     2
 Clock gates (``ICGx1_ASAP7_75t_R``)     10
 ======================================= ==============================
 
-The worst setup slack is -74.5 ps, with a total negative slack of -3,637.7 ps over 175
-endpoints, all of them in ``alr_rec``. For a unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``, ``alr_nbr`` and
+Every endpoint meets the period. The worst setup slack is +108.4 ps, in ``alr_chroma``. For a
+unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``, ``alr_nbr`` and
 ``alr_se``), the report lists its kept submodules, and the table gives the worst of them.
 
 ============== ============ ===================================================================
 Unit           Worst setup  Worst path
                slack (ps)
 ============== ============ ===================================================================
-``alr_rec``    -74.5        ``u_rec/meta_r[934]`` to ``u_rec/u_quant/prod_r[0][87]``
-``alr_chroma`` +128.3       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
-``alr_se``     +228.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_chroma`` +108.4       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
+``alr_cabac``  +110.8       stage 2 range loop, ``u_hpc.u_range`` lane unit input to itself
+``alr_rec``    +111.8       ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/prod_r``
+``alr_se``     +201.1       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
 ``alr_fetch``  +288.2       ``u_fetch.u_rowbuf/s2_bank_r[1]`` to a row buffer macro address
-``alr_cabac``  +394.7       to ``u_cabac/u_out_fifo.mem_r``
-``alr_top``    +481.5       ``u_se.u_item_fifo_low/o_count[0]`` to the output ``o_prdata[13]``
-``alr_nbr``    +577.7       ``u_fd/u_fetch/nbr_issued_r[0]`` to ``u_nbr.u_luma/u_ram/read_bank_r``
-``alr_fd``     +598.0       ``u_fd/u_sched.o_blk[0]`` to ``u_fd/u_satd/row1_r``
-``alr_cd``     +599.3       to ``u_cd.u_load/request_line_r[3]``
-``alr_regs``   +693.2       input ``i_pwdata[30]`` to ``u_regs/value_ok_r``
-``alr_nal``    +745.0       to ``u_nal/u_chunk_fifo.o_count[3]``
-``alr_rc``     +1,252.9     ``u_regs/u_queue/o_flush`` to ``u_rc``
+``alr_regs``   +341.7       input ``i_pwdata[0]`` to ``u_regs/value_ok_r``
+``alr_fd``     +365.9       ``u_rec/out_meta_r`` to ``u_fd/o_blk``
+``alr_top``    +412.2       ``u_regs/size_mbs_r[2]`` to the output ``o_pslverr``
+``alr_cd``     +629.7       to ``u_cd.u_load/request_line_r[3]``
+``alr_rc``     +660.1       ``u_rc/s1_rows_r`` to ``u_rc/s2_product_r``
+``alr_nal``    +733.6       to ``u_nal/u_frame_fifo.o_count[0]``
+``alr_nbr``    +739.7       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
 ============== ============ ===================================================================
 
-The ten worst endpoints are all in the quantizer and dequantizer multiplies of ``alr_rec``.
+The clock gates sit in ``alr_top`` itself, whose worst endpoint has +412.2 ps, so every path into
+a gate enable, from one unit's valid or ready into another unit's gate included, meets the period
+with at least that slack.
 
-==== ============ ================================== ==========================================
-Rank Slack (ps)   Startpoint                         Endpoint
-==== ============ ================================== ==========================================
-1    -74.5        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][87]``
-2    -65.0        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][446]``
-3    -61.5        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][837]``
-4    -59.1        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[0][267]``
-5    -58.4        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][837]``
-6    -56.8        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][147]``
-7    -55.6        ``u_rec/i16_state_r[3]``           ``u_rec/u_dequant/prod_r[1][544]``
-8    -54.2        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][807]``
-9    -53.9        ``u_rec/i16_state_r[3]``           ``u_rec/u_dequant/prod_r[1][545]``
-10   -51.2        ``u_rec/meta_r[934]``              ``u_rec/u_quant/prod_r[1][448]``
-==== ============ ================================== ==========================================
+==== ============ ================================================ ==============================================
+Rank Slack (ps)   Startpoint                                       Endpoint
+==== ============ ================================================ ==============================================
+1    +108.4       ``u_chroma/u_dc/o_forward_valid``                ``u_chroma/u_quant/product_r[28]``
+2    +110.8       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[0]``
+3    +111.8       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/prod_r[0][440]``
+4    +113.0       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[7]``
+5    +117.4       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[2]``
+6    +117.5       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[1]``
+7    +118.0       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[4]``
+8    +118.1       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/prod_r[0][542]``
+9    +122.5       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/prod_r[1][145]``
+10   +127.5       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[6]``
+==== ============ ================================================ ==============================================
 
-On the worst path the field ``meta_r[934]`` selects the quantizer scale through an OR tree and
-a buffer of high fan-out (450 ps), and the multiply and its adder tree take the rest of the
-period. Paths 7 and 9 do the same in the dequantizer from the Intra 16x16 state. These paths
-are not yet fixed in the RTL. Registering the selected scale ahead of each multiply removes the
-select from the cycle of the multiply.
+The earlier run, on the RTL before the interlaced loop, missed the period by 74.5 ps in the
+quantizer and dequantizer scale selects of ``alr_rec``. The QP split ahead of the multiply fixed
+those paths.
 
 Memories
 --------
@@ -199,12 +201,12 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    input select and multiply
                                                    (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
-``alr_nal``     30,361   4,066        +454.0       ``i_flush`` to ``o_out_ready``
+``alr_nal``     31,675   4,309        +9.1         ``i_flush`` to ``o_busy``
 =============== ======== ============ ============ ================================================
 
-The other units were timed alone by the same target on their present RTL: ``alr_fd`` +193.5 ps,
-``alr_rec`` +103.2 ps (on the quantizer multiply), ``alr_cabac`` +111.8 ps (on the stage 2 range
-loop), ``alr_rc`` +62.1 ps and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
+The other units were timed alone by the same target on their present RTL: ``alr_fd`` +151.0 ps,
+``alr_rec`` +137.4 ps, ``alr_cabac`` +111.8 ps (on the stage 2 range loop), ``alr_rc`` +57.8 ps
+(``i_cap`` to ``cap_held_r``) and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
 +341.7 ps. The ``alr_cd`` row above is the unit before its clock enable and block-size rule
 changed, which give +329.2 ps on the path into its ``o_busy`` output.
 
@@ -223,10 +225,9 @@ pushed and popped together, because the single 6,384-bit array was refused by sy
 Not run
 -------
 
-* The whole-design run has not been repeated on later RTL. Its failing paths in ``alr_rec``
-  start at the QP fields that select the quantizer and dequantizer scale. The present
-  ``alr_rec`` splits the QP a stage ahead of the multiply and meets the period alone
-  (+103.2 ps), but it has not been timed inside ``alr_top``.
+* The whole-design run has not been repeated since the byte cap, the reconstruction of every
+  candidate and the stage 3 hold of ``alr_cabac`` were added. Each changed unit meets the period
+  alone (table above).
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.

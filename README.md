@@ -119,12 +119,12 @@ is reported without failing the run.
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-run was made on an earlier state of the RTL, before the interlaced loop, the four-bin coder,
-rate control and the present clock enables, and has not been repeated.
+run was made on the RTL before the byte cap, the reconstruction of every candidate and the
+stage 3 hold of `alr_cabac` were added.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top`, whole design on the earlier RTL, 1,456,528 cells, 100 macros | -74.5 ps (175 endpoints in `alr_rec`) | `make synth` |
+| `alr_top`, whole design before the byte cap, 1,619,205 cells, 100 macros | +108.4 ps (in `alr_chroma`), no failing endpoint | `make synth` |
 | `alr_regs` | +341.7 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd` | +329.2 ps | `make synth SYN_UNIT=cd` |
@@ -199,12 +199,9 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - A frame in which every Intra 8x8 macroblock has a coded block pattern of 0 after a QP change
   exists only one macroblock wide (`top.qp`). In wider frames the first macroblock row always
   carries residual, because it has no top neighbour.
-- The whole-design synthesis missed the period by 74.5 ps in the quantizer and dequantizer
-  multiplies of `alr_rec`, on the RTL before the interlaced loop, the four-bin coder, rate
-  control and the byte cap. `alr_rec` alone meets it on this tree (+137.4 ps), but the whole
-  design has not been synthesized on this tree.
-- The paths from one unit's ready or valid into another unit's clock-gate enable have been timed
-  only in the whole-design run on the earlier RTL.
+- The whole design meets the period (+108.4 ps) on the RTL before the byte cap, the
+  reconstruction of every candidate and the stage 3 hold of `alr_cabac` were added. It has not
+  been synthesized since (about 2.5 hours). Each changed unit meets the period alone.
 - `alr_se` keeps its clock while its transfers wait for `alr_cabac` (its regular queue,
   generator and item FIFO count as busy while they only wait on downstream). `top.perf` does not
   print its duty.
