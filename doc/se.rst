@@ -266,8 +266,33 @@ Abort and clock gating
 A flush or reset clears the full flags, the slot rotation, every valid bit, phase and pointer,
 and the QP prediction. Datapath registers and the top-row RAM are not cleared, because
 nothing reads them before they are written again. ``o_idle`` is high in the cycle after a flush.
-``o_busy`` is high while any write or info input is valid, while the slot in rotation is full
-on both parts, or while any stage, FIFO, queue or transfer register holds something.
+
+``o_busy`` is high only in cycles in which a register of the unit is updated or a transfer is
+taken. A stage that holds an item while the stage below has no room, or that waits for an input,
+adds nothing to it. A transfer held for ``alr_cabac`` keeps its valid, count and bins with the
+clock stopped, and the ``i_reg_ready`` or ``i_byp_ready`` that takes it enables the clock in the
+same cycle. The enable is the OR of these terms:
+
+=================== ===========================================================================
+Part                Term
+=================== ===========================================================================
+Coefficient buffer  A word or info write input is valid
+Sequencer           A full slot is captured, or the reader takes a step
+Reader              A step is taken, stage a or b advances, or ``top_fresh_r`` is set
+Preparation         An item is taken, or stage one or two advances
+Generator           An item is loaded, a chunk is formed (``fire``), or ``chunk_valid_r`` or
+                    ``byp_valid_r`` is set
+Regular queue       A chunk arrives, a transfer is taken, or the empty transfer register loads
+                    from the queue
+Bypass queue        A chunk arrives, ``run_valid_r`` is set, a transfer is taken, or the empty
+                    transfer register loads from the ring
+=================== ===========================================================================
+
+The item FIFO has no term, because it moves only on a push from preparation or a pop by the
+generator, and both are terms of those stages. ``top_fresh_r``, ``chunk_valid_r``,
+``byp_valid_r`` and ``run_valid_r`` load in every cycle and fall back to 0 on their own. Each of
+them therefore keeps the clock for the cycle in which it clears. Every other register loads only
+on one of the terms above, datapath registers together with their valid bit.
 
 Assertions
 ----------
@@ -301,7 +326,10 @@ loop and the chroma unit would (every word of a part in a random order with rand
 the info record, each writer counting its own slots), and compares every transfer on both
 channels with the model's bin trace: kind, bin, context index, ``bypass_count``, ``mb_end`` and
 the slice info of tokens. The unit runs on a clock gate driven by ``o_busy``, and the testbench
-checks that the gated clock stops after each case. Both channels see random back-pressure.
+checks that the gated clock stops after each case. A second instance on the free-running clock
+receives the same inputs, and its outputs (``o_busy``, ``o_idle``, the slot free flags and both
+channels) must equal those of the gated instance in every cycle outside reset and flush. A
+register update that the enable misses is reported in the cycle in which it reaches a port. Both channels see random back-pressure.
 Flushes and resets are placed at a random point of some cases, after which the frame is
 written and checked again from its start, and the run starts from random register contents.
 

@@ -73,6 +73,7 @@ module alr_se
 
   // preparation and item fifo
   logic                                     prep_busy;
+  logic                                     prep_idle;
   logic                                     prep_valid;
   logic                                     prep_ready;
   logic                                     prep_push;
@@ -89,6 +90,7 @@ module alr_se
 
   // generator and queues
   logic                                     gen_busy;
+  logic                                     gen_idle;
   logic                                     chunk_valid;
   logic                                     byp_valid;
   reg_chunk_t                               reg_chunk;
@@ -97,7 +99,9 @@ module alr_se
   logic                                     info_room;
   logic                                     byp_room;
   logic                                     reg_busy;
+  logic                                     reg_idle;
   logic                                     byp_busy;
+  logic                                     byp_idle;
 
   alr_se_coef_buf u_coef_buf (
       .i_clk              (i_clk),
@@ -178,7 +182,8 @@ module alr_se
       .o_item_valid(prep_valid),
       .i_item_ready(prep_ready),
       .o_item      (prep_item),
-      .o_busy      (prep_busy)
+      .o_busy      (prep_busy),
+      .o_idle      (prep_idle)
   );
 
   // the fifos keep the generator's pop off the ready path of the stages above. the item is split
@@ -233,7 +238,8 @@ module alr_se
       .o_reg_chunk  (reg_chunk),
       .o_byp_valid  (byp_valid),
       .o_byp_chunk  (byp_chunk),
-      .o_busy       (gen_busy)
+      .o_busy       (gen_busy),
+      .o_idle       (gen_idle)
   );
 
   alr_se_reg_queue u_reg_queue (
@@ -248,7 +254,8 @@ module alr_se
       .i_reg_ready  (i_reg_ready),
       .o_reg_count  (o_reg_count),
       .o_reg_entries(o_reg_entries),
-      .o_busy       (reg_busy)
+      .o_busy       (reg_busy),
+      .o_idle       (reg_idle)
   );
 
   alr_se_byp_queue u_byp_queue (
@@ -262,16 +269,19 @@ module alr_se
       .i_byp_ready  (i_byp_ready),
       .o_byp_count  (o_byp_count),
       .o_byp_bins   (o_byp_bins),
-      .o_busy       (byp_busy)
+      .o_busy       (byp_busy),
+      .o_idle       (byp_idle)
   );
 
-  // clock enable and abort status
+  // clock only for a register update or a transfer taken. a transfer held for alr_cabac needs
+  // no clock because its ready wakes the unit, and the item fifo moves only on a preparation
+  // push or a generator pop, which the stage terms already hold.
   assign o_busy = i_luma_wr_valid || i_luma_info_valid || i_chroma_wr_valid
-               || i_chroma_info_valid || seq_busy || read_busy || prep_busy
-               || item_count != '0 || gen_busy || reg_busy || byp_busy;
+               || i_chroma_info_valid || seq_busy || read_busy || prep_busy || gen_busy
+               || reg_busy || byp_busy;
 
-  assign o_idle = !any_full && seq_idle && read_idle && !prep_busy && item_count == '0
-               && !gen_busy && !reg_busy && !byp_busy;
+  assign o_idle = !any_full && seq_idle && read_idle && prep_idle && item_count == '0 && gen_idle
+               && reg_idle && byp_idle;
 
 `ifndef SYNTHESIS
   a_width_range :

@@ -17,7 +17,8 @@ module alr_se_byp_queue
     output logic [BYP_LANE_CNT_W-1:0] o_byp_count,
     output logic [     BYP_LANES-1:0] o_byp_bins,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_idle
 );
 
   localparam int unsigned COUNT_W = BYP_QUEUE_PTR_W + 1;
@@ -144,8 +145,10 @@ module alr_se_byp_queue
 
   assign o_byp_valid = out_valid_r;
   assign o_byp_count = out_count_r;
-  assign o_byp_bins  = out_r;
-  assign o_busy      = run_valid_r || out_valid_r || count_r != '0;
+  assign o_byp_bins = out_r;
+  assign o_busy = i_chunk_valid || run_valid_r || (out_valid_r && i_byp_ready)
+      || (!out_valid_r && count_r != '0);
+  assign o_idle = !run_valid_r && !out_valid_r && count_r == '0;
 
 `ifndef SYNTHESIS
   a_out_stable :

@@ -21,7 +21,8 @@ module alr_se_gen
     output logic       o_byp_valid,
     output byp_chunk_t o_byp_chunk,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_idle
 );
 
   typedef enum logic [2:0] {
@@ -361,7 +362,8 @@ module alr_se_gen
   assign o_reg_chunk   = reg_chunk_r;
   assign o_byp_valid   = byp_valid_r;
   assign o_byp_chunk   = byp_chunk_r;
-  assign o_busy        = i_item_valid || cur_valid_r || chunk_valid_r || byp_valid_r;
+  assign o_busy        = load || fire || chunk_valid_r || byp_valid_r;
+  assign o_idle        = !cur_valid_r && !chunk_valid_r && !byp_valid_r;
 
 `ifndef SYNTHESIS
   a_chunk_count :

@@ -14,7 +14,8 @@ module alr_se_prep
     input  logic  i_item_ready,
     output item_t o_item,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_idle
 );
 
   localparam int unsigned GROUPS = BLOCK_COEFS / 8;
@@ -292,7 +293,8 @@ module alr_se_prep
     o_item.block.list     = list;
   end
 
-  assign o_busy = one_valid_r || two_valid_r;
+  assign o_busy = (i_item_valid && o_item_ready) || one_advance || two_advance;
+  assign o_idle = !one_valid_r && !two_valid_r;
 
 `ifndef SYNTHESIS
   a_out_stable :

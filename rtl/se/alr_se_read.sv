@@ -406,7 +406,7 @@ module alr_se_read
     o_item.block.level   = level;
   end
 
-  assign o_busy = a_valid_r || b_valid_r || top_fresh_r;
+  assign o_busy = (i_step_valid && o_step_ready) || a_advance || b_advance || top_fresh_r;
   assign o_idle = !a_valid_r && !b_valid_r;
 
 `ifndef SYNTHESIS

@@ -18,7 +18,8 @@ module alr_se_reg_queue
     output logic       [REG_LANE_CNT_W-1:0] o_reg_count,
     output reg_entry_t [     REG_LANES-1:0] o_reg_entries,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_idle
 );
 
   localparam int unsigned COUNT_W = REG_QUEUE_PTR_W + 1;
@@ -131,10 +132,11 @@ module alr_se_reg_queue
     end
   end
 
-  assign o_reg_valid   = out_valid_r;
-  assign o_reg_count   = out_count_r;
+  assign o_reg_valid = out_valid_r;
+  assign o_reg_count = out_count_r;
   assign o_reg_entries = out_r;
-  assign o_busy        = out_valid_r || count_r != '0 || info_count_r != '0;
+  assign o_busy = i_chunk_valid || (out_valid_r && i_reg_ready) || (!out_valid_r && count_r != '0);
+  assign o_idle = !out_valid_r && count_r == '0 && info_count_r == '0;
 
 `ifndef SYNTHESIS
   a_out_stable :

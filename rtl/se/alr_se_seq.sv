@@ -202,7 +202,7 @@ module alr_se_seq
     o_step.slice  = slice_r;
   end
 
-  assign o_busy = active_r || i_info_ready;
+  assign o_busy = capture || advance;
   assign o_idle = !active_r;
 
 `ifndef SYNTHESIS

@@ -71,6 +71,18 @@ module tb_se;
   logic            [BYP_LANE_CNT_W-1:0] byp_count;
   logic            [     BYP_LANES-1:0] byp_bins;
 
+  // copy on the free-running clock
+  logic                                 free_idle;
+  logic                                 free_busy;
+  logic            [    COEF_SLOTS-1:0] free_luma_free;
+  logic            [    COEF_SLOTS-1:0] free_chroma_free;
+  logic                                 free_reg_valid;
+  logic            [REG_LANE_CNT_W-1:0] free_reg_count;
+  reg_entry_t      [     REG_LANES-1:0] free_reg_entries;
+  logic                                 free_byp_valid;
+  logic            [BYP_LANE_CNT_W-1:0] free_byp_count;
+  logic            [     BYP_LANES-1:0] free_byp_bins;
+
   // the unit runs on its own gated clock, as in the top level
   alr_clk_gate u_gate (
       .i_clk  (clk),
@@ -110,6 +122,41 @@ module tb_se;
       .i_byp_ready        (byp_ready),
       .o_byp_count        (byp_count),
       .o_byp_bins         (byp_bins)
+  );
+
+  // A second instance on the free-running clock sees the same inputs. Any cycle in which the
+  // gated copy misses a register update shows up as a difference at the ports.
+  alr_se u_free (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_flush            (flush),
+      .o_idle             (free_idle),
+      .o_busy             (free_busy),
+      .i_jobs             (jobs),
+      .o_luma_slot_free   (free_luma_free),
+      .o_chroma_slot_free (free_chroma_free),
+      .i_luma_wr_valid    (luma_wr_valid),
+      .i_luma_wr_slot     (luma_wr_slot),
+      .i_luma_wr_word     (luma_wr_word),
+      .i_luma_wr_data     (luma_wr_data),
+      .i_luma_info_valid  (luma_info_valid),
+      .i_luma_info_slot   (luma_info_slot),
+      .i_luma_info        (luma_info),
+      .i_chroma_wr_valid  (chroma_wr_valid),
+      .i_chroma_wr_slot   (chroma_wr_slot),
+      .i_chroma_wr_word   (chroma_wr_word),
+      .i_chroma_wr_data   (chroma_wr_data),
+      .i_chroma_info_valid(chroma_info_valid),
+      .i_chroma_info_slot (chroma_info_slot),
+      .i_chroma_info      (chroma_info),
+      .o_reg_valid        (free_reg_valid),
+      .i_reg_ready        (reg_ready),
+      .o_reg_count        (free_reg_count),
+      .o_reg_entries      (free_reg_entries),
+      .o_byp_valid        (free_byp_valid),
+      .i_byp_ready        (byp_ready),
+      .o_byp_count        (free_byp_count),
+      .o_byp_bins         (free_byp_bins)
   );
 
   // test state
@@ -449,6 +496,23 @@ module tb_se;
         end
       end
       byp_ready <= $urandom_range(99) >= byp_stall;
+    end
+  end
+
+  // gated against free-running
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (busy != free_busy || idle != free_idle || luma_free != free_luma_free
+          || chroma_free != free_chroma_free || reg_valid != free_reg_valid
+          || byp_valid != free_byp_valid
+          || (reg_valid && (reg_count != free_reg_count || reg_entries != free_reg_entries))
+          || (byp_valid && (byp_count != free_byp_count || byp_bins != free_byp_bins))) begin
+        $error("gated unit apart from the free-running one at cycle %0d", cycle);
+        errors++;
+        if (errors > 20) begin
+          $fatal(1, "too many mismatches");
+        end
+      end
     end
   end
 
