@@ -353,23 +353,27 @@ Measured results
 Rates count the cycles from the first transfer offered to the last one taken, less the cycles
 in which a regular transfer was offered and not taken. "Ready low" is the share of cycles in
 which the testbench holds ``i_reg_ready`` low, and the cycles per macroblock include those
-cycles. The writers take 32 cycles or more per macroblock, so small macroblocks are bound by
-them.
+cycles. "Enabled" is the share of cycles from the start of a case to its last transfer in which
+the gated clock runs. The writers take 32 cycles or more per macroblock, so small macroblocks
+are bound by them. All figures are printed by ``make test`` (``se.default``).
 
-=============================== ======= ============ ============ =============
-Case (content, size, QP)        Ready   Regular per  Bypass per   Cycles per
+=============================== ======= ============ ============ ============= =========
+Case (content, size, QP)        Ready   Regular per  Bypass per   Cycles per    Enabled
                                 low     cycle        cycle        macroblock
-=============================== ======= ============ ============ =============
-uniform noise 64x48, QP 22      none    3.999        0.663        853
-uniform noise 32x32, QP 12      30%     3.998        1.721        1,829
-smptebars 32x32, QP 0           30%     3.995        2.151        587
-testsrc2 64x48, QP 27           30%     3.997        0.725        251
-edges 64x32, QP 37              50%     3.982        0.603        271
-diagonal 48x48, QP 37           30%     3.574        0.621        44
-flat 32x32, QP 12               20%     0.785        0.446        31
-=============================== ======= ============ ============ =============
+=============================== ======= ============ ============ ============= =========
+uniform noise 64x48, QP 22      none    3.999        0.657        852           99.9%
+uniform noise 32x32, QP 12      30%     3.999        1.754        1,827         96.3%
+smptebars 32x32, QP 0           30%     3.994        2.265        531           96.4%
+testsrc2 64x48, QP 27           30%     3.997        0.715        254           95.8%
+edges 64x32, QP 37              50%     3.980        0.582        274           87.7%
+diagonal 48x48, QP 37           30%     3.585        0.629        44            97.6%
+flat 32x32, QP 12               20%     0.720        0.409        34            87.8%
+=============================== ======= ============ ============ ============= =========
 
-A frame with only a few bins per macroblock runs at the writers' rate.
+A frame with only a few bins per macroblock runs at the writers' rate. Over all cases the clock
+runs in 96.2% of the cycles. A regular transfer that waits for ``alr_cabac`` stops the clock
+only in a cycle in which the generator also has no room, the bypass channel moves nothing and
+no write arrives.
 
 Timing
 ------

@@ -186,6 +186,13 @@ module tb_se;
   longint unsigned byp_total;
   longint unsigned stall_cycles;
 
+  // share of cycles with the gated clock running, from the start of a case to its last transfer
+  longint unsigned case_start;
+  longint unsigned case_edges;
+  real             enabled_share;
+  longint unsigned total_cycles;
+  longint unsigned total_edges;
+
   always @(posedge clk) begin
     cycle = cycle + 1;
   end
@@ -539,6 +546,8 @@ module tb_se;
     byp_total     = 0;
     stall_cycles  = 0;
     last_progress = cycle;
+    case_start    = cycle;
+    case_edges    = gated_edges;
   endtask
 
   task automatic wait_done(int c, int unsigned stop_at);
@@ -593,12 +602,14 @@ module tb_se;
     void'($urandom(seed));
     read_cases(folder);
 
-    cycle       = 0;
-    gated_edges = 0;
-    errors      = 0;
-    writers_on  = 1'b0;
-    slot_base   = 0;
-    jobs        = '0;
+    cycle        = 0;
+    gated_edges  = 0;
+    errors       = 0;
+    total_cycles = 0;
+    total_edges  = 0;
+    writers_on   = 1'b0;
+    slot_base    = 0;
+    jobs         = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -620,9 +631,10 @@ module tb_se;
         start_case(c);
       end
       wait_done(c, 0);
+      enabled_share = real'(gated_edges - case_edges) / real'(cycle - case_start);
 
       // the unit returns to idle and its clock stops
-      idle_cycles = 0;
+      idle_cycles   = 0;
       while (!idle && idle_cycles < 100) begin
         @(posedge clk);
         idle_cycles++;
@@ -643,10 +655,14 @@ module tb_se;
       reg_rate   = real'(reg_bins) / real'(last_cycle - first_cycle + 1 - stall_cycles);
       byp_rate   = real'(byp_total) / real'(last_cycle - first_cycle + 1 - stall_cycles);
       $display(
-          "%-34s %5d mbs %7d regular %6d bypass  %6.3f regular/cycle %6.3f bypass/cycle %6.1f cycles/mb",
+          "%-34s %5d mbs %7d regular %6d bypass  %6.3f regular/cycle %6.3f bypass/cycle %6.1f cycles/mb %5.1f%% enabled",
           cases[c].label, cases[c].frame_mbs, exp_reg.size(), exp_byp.size(), reg_rate, byp_rate,
-          real'(last_cycle - first_cycle + 1) / real'(cases[c].frame_mbs));
+          real'(last_cycle - first_cycle + 1) / real'(cases[c].frame_mbs), 100.0 * enabled_share);
+      total_cycles += cycle - case_start;
+      total_edges += gated_edges - case_edges;
     end
+    $display("clock enabled in %0.1f%% of the cycles of all cases",
+             100.0 * real'(total_edges) / real'(total_cycles));
 
     if (errors != 0) begin
       $fatal(1, "%0d mismatches", errors);
