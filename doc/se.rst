@@ -379,6 +379,7 @@ Timing
 ------
 
 ``make synth SYN_UNIT=se`` maps the whole unit onto ASAP7 and times it at the slow corner before
-placement. The worst setup slack is +198.5 ps, from the reader's item register through the first
-preparation stage into ``one_attr_r``. The item FIFO is two FIFOs of half the width that move
+placement. The worst setup slack is +147.5 ps, from the reader's item register through the first
+preparation stage into ``one_attr_r``. The clock enable ``o_busy`` has +211.3 ps, from the bypass
+queue's ``run_count_r`` through the room check of the generator. The item FIFO is two FIFOs of half the width that move
 together, because the flow refuses an inferred array above 4,096 bits.
