@@ -266,8 +266,33 @@ Abort and clock gating
 A flush or reset clears the full flags, the slot rotation, every valid bit, phase and pointer,
 and the QP prediction. Datapath registers and the top-row RAM are not cleared, because
 nothing reads them before they are written again. ``o_idle`` is high in the cycle after a flush.
-``o_busy`` is high while any write or info input is valid, while the slot in rotation is full
-on both parts, or while any stage, FIFO, queue or transfer register holds something.
+
+``o_busy`` is high only in cycles in which a register of the unit is updated or a transfer is
+taken. A stage that holds an item while the stage below has no room, or that waits for an input,
+adds nothing to it. A transfer held for ``alr_cabac`` keeps its valid, count and bins with the
+clock stopped, and the ``i_reg_ready`` or ``i_byp_ready`` that takes it enables the clock in the
+same cycle. The enable is the OR of these terms:
+
+=================== ===========================================================================
+Part                Term
+=================== ===========================================================================
+Coefficient buffer  A word or info write input is valid
+Sequencer           A full slot is captured, or the reader takes a step
+Reader              A step is taken, stage a or b advances, or ``top_fresh_r`` is set
+Preparation         An item is taken, or stage one or two advances
+Generator           An item is loaded, a chunk is formed (``fire``), or ``chunk_valid_r`` or
+                    ``byp_valid_r`` is set
+Regular queue       A chunk arrives, a transfer is taken, or the empty transfer register loads
+                    from the queue
+Bypass queue        A chunk arrives, ``run_valid_r`` is set, a transfer is taken, or the empty
+                    transfer register loads from the ring
+=================== ===========================================================================
+
+The item FIFO has no term, because it moves only on a push from preparation or a pop by the
+generator, and both are terms of those stages. ``top_fresh_r``, ``chunk_valid_r``,
+``byp_valid_r`` and ``run_valid_r`` load in every cycle and fall back to 0 on their own. Each of
+them therefore keeps the clock for the cycle in which it clears. Every other register loads only
+on one of the terms above, datapath registers together with their valid bit.
 
 Assertions
 ----------
@@ -301,7 +326,10 @@ loop and the chroma unit would (every word of a part in a random order with rand
 the info record, each writer counting its own slots), and compares every transfer on both
 channels with the model's bin trace: kind, bin, context index, ``bypass_count``, ``mb_end`` and
 the slice info of tokens. The unit runs on a clock gate driven by ``o_busy``, and the testbench
-checks that the gated clock stops after each case. Both channels see random back-pressure.
+checks that the gated clock stops after each case. A second instance on the free-running clock
+receives the same inputs, and its outputs (``o_busy``, ``o_idle``, the slot free flags and both
+channels) must equal those of the gated instance in every cycle outside reset and flush. A
+register update that the enable misses is reported in the cycle in which it reaches a port. Both channels see random back-pressure.
 Flushes and resets are placed at a random point of some cases, after which the frame is
 written and checked again from its start, and the run starts from random register contents.
 
@@ -325,28 +353,33 @@ Measured results
 Rates count the cycles from the first transfer offered to the last one taken, less the cycles
 in which a regular transfer was offered and not taken. "Ready low" is the share of cycles in
 which the testbench holds ``i_reg_ready`` low, and the cycles per macroblock include those
-cycles. The writers take 32 cycles or more per macroblock, so small macroblocks are bound by
-them.
+cycles. "Enabled" is the share of cycles from the start of a case to its last transfer in which
+the gated clock runs. The writers take 32 cycles or more per macroblock, so small macroblocks
+are bound by them. All figures are printed by ``make test`` (``se.default``).
 
-=============================== ======= ============ ============ =============
-Case (content, size, QP)        Ready   Regular per  Bypass per   Cycles per
+=============================== ======= ============ ============ ============= =========
+Case (content, size, QP)        Ready   Regular per  Bypass per   Cycles per    Enabled
                                 low     cycle        cycle        macroblock
-=============================== ======= ============ ============ =============
-uniform noise 64x48, QP 22      none    3.999        0.663        853
-uniform noise 32x32, QP 12      30%     3.998        1.721        1,829
-smptebars 32x32, QP 0           30%     3.995        2.151        587
-testsrc2 64x48, QP 27           30%     3.997        0.725        251
-edges 64x32, QP 37              50%     3.982        0.603        271
-diagonal 48x48, QP 37           30%     3.574        0.621        44
-flat 32x32, QP 12               20%     0.785        0.446        31
-=============================== ======= ============ ============ =============
+=============================== ======= ============ ============ ============= =========
+uniform noise 64x48, QP 22      none    3.999        0.657        852           99.9%
+uniform noise 32x32, QP 12      30%     3.999        1.754        1,827         96.3%
+smptebars 32x32, QP 0           30%     3.994        2.265        531           96.4%
+testsrc2 64x48, QP 27           30%     3.997        0.715        254           95.8%
+edges 64x32, QP 37              50%     3.980        0.582        274           87.7%
+diagonal 48x48, QP 37           30%     3.585        0.629        44            97.6%
+flat 32x32, QP 12               20%     0.720        0.409        34            87.8%
+=============================== ======= ============ ============ ============= =========
 
-A frame with only a few bins per macroblock runs at the writers' rate.
+A frame with only a few bins per macroblock runs at the writers' rate. Over all cases the clock
+runs in 96.2% of the cycles. A regular transfer that waits for ``alr_cabac`` stops the clock
+only in a cycle in which the generator also has no room, the bypass channel moves nothing and
+no write arrives.
 
 Timing
 ------
 
 ``make synth SYN_UNIT=se`` maps the whole unit onto ASAP7 and times it at the slow corner before
-placement. The worst setup slack is +198.5 ps, from the reader's item register through the first
-preparation stage into ``one_attr_r``. The item FIFO is two FIFOs of half the width that move
+placement. The worst setup slack is +147.5 ps, from the reader's item register through the first
+preparation stage into ``one_attr_r``. The clock enable ``o_busy`` has +211.3 ps, from the bypass
+queue's ``run_count_r`` through the room check of the generator. The item FIFO is two FIFOs of half the width that move
 together, because the flow refuses an inferred array above 4,096 bits.

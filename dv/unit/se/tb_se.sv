@@ -71,6 +71,18 @@ module tb_se;
   logic            [BYP_LANE_CNT_W-1:0] byp_count;
   logic            [     BYP_LANES-1:0] byp_bins;
 
+  // copy on the free-running clock
+  logic                                 free_idle;
+  logic                                 free_busy;
+  logic            [    COEF_SLOTS-1:0] free_luma_free;
+  logic            [    COEF_SLOTS-1:0] free_chroma_free;
+  logic                                 free_reg_valid;
+  logic            [REG_LANE_CNT_W-1:0] free_reg_count;
+  reg_entry_t      [     REG_LANES-1:0] free_reg_entries;
+  logic                                 free_byp_valid;
+  logic            [BYP_LANE_CNT_W-1:0] free_byp_count;
+  logic            [     BYP_LANES-1:0] free_byp_bins;
+
   // the unit runs on its own gated clock, as in the top level
   alr_clk_gate u_gate (
       .i_clk  (clk),
@@ -112,6 +124,41 @@ module tb_se;
       .o_byp_bins         (byp_bins)
   );
 
+  // A second instance on the free-running clock sees the same inputs. Any cycle in which the
+  // gated copy misses a register update shows up as a difference at the ports.
+  alr_se u_free (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_flush            (flush),
+      .o_idle             (free_idle),
+      .o_busy             (free_busy),
+      .i_jobs             (jobs),
+      .o_luma_slot_free   (free_luma_free),
+      .o_chroma_slot_free (free_chroma_free),
+      .i_luma_wr_valid    (luma_wr_valid),
+      .i_luma_wr_slot     (luma_wr_slot),
+      .i_luma_wr_word     (luma_wr_word),
+      .i_luma_wr_data     (luma_wr_data),
+      .i_luma_info_valid  (luma_info_valid),
+      .i_luma_info_slot   (luma_info_slot),
+      .i_luma_info        (luma_info),
+      .i_chroma_wr_valid  (chroma_wr_valid),
+      .i_chroma_wr_slot   (chroma_wr_slot),
+      .i_chroma_wr_word   (chroma_wr_word),
+      .i_chroma_wr_data   (chroma_wr_data),
+      .i_chroma_info_valid(chroma_info_valid),
+      .i_chroma_info_slot (chroma_info_slot),
+      .i_chroma_info      (chroma_info),
+      .o_reg_valid        (free_reg_valid),
+      .i_reg_ready        (reg_ready),
+      .o_reg_count        (free_reg_count),
+      .o_reg_entries      (free_reg_entries),
+      .o_byp_valid        (free_byp_valid),
+      .i_byp_ready        (byp_ready),
+      .o_byp_count        (free_byp_count),
+      .o_byp_bins         (free_byp_bins)
+  );
+
   // test state
   case_t           cases         [MAX_CASES];
   int unsigned     case_count;
@@ -138,6 +185,13 @@ module tb_se;
   longint unsigned reg_bins;
   longint unsigned byp_total;
   longint unsigned stall_cycles;
+
+  // share of cycles with the gated clock running, from the start of a case to its last transfer
+  longint unsigned case_start;
+  longint unsigned case_edges;
+  real             enabled_share;
+  longint unsigned total_cycles;
+  longint unsigned total_edges;
 
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -452,6 +506,23 @@ module tb_se;
     end
   end
 
+  // gated against free-running
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (busy != free_busy || idle != free_idle || luma_free != free_luma_free
+          || chroma_free != free_chroma_free || reg_valid != free_reg_valid
+          || byp_valid != free_byp_valid
+          || (reg_valid && (reg_count != free_reg_count || reg_entries != free_reg_entries))
+          || (byp_valid && (byp_count != free_byp_count || byp_bins != free_byp_bins))) begin
+        $error("gated unit apart from the free-running one at cycle %0d", cycle);
+        errors++;
+        if (errors > 20) begin
+          $fatal(1, "too many mismatches");
+        end
+      end
+    end
+  end
+
   // nothing is offered while the unit is in reset
   logic rst_seen_n;
   always @(posedge clk) begin
@@ -475,6 +546,8 @@ module tb_se;
     byp_total     = 0;
     stall_cycles  = 0;
     last_progress = cycle;
+    case_start    = cycle;
+    case_edges    = gated_edges;
   endtask
 
   task automatic wait_done(int c, int unsigned stop_at);
@@ -529,12 +602,14 @@ module tb_se;
     void'($urandom(seed));
     read_cases(folder);
 
-    cycle       = 0;
-    gated_edges = 0;
-    errors      = 0;
-    writers_on  = 1'b0;
-    slot_base   = 0;
-    jobs        = '0;
+    cycle        = 0;
+    gated_edges  = 0;
+    errors       = 0;
+    total_cycles = 0;
+    total_edges  = 0;
+    writers_on   = 1'b0;
+    slot_base    = 0;
+    jobs         = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -556,9 +631,10 @@ module tb_se;
         start_case(c);
       end
       wait_done(c, 0);
+      enabled_share = real'(gated_edges - case_edges) / real'(cycle - case_start);
 
       // the unit returns to idle and its clock stops
-      idle_cycles = 0;
+      idle_cycles   = 0;
       while (!idle && idle_cycles < 100) begin
         @(posedge clk);
         idle_cycles++;
@@ -579,10 +655,14 @@ module tb_se;
       reg_rate   = real'(reg_bins) / real'(last_cycle - first_cycle + 1 - stall_cycles);
       byp_rate   = real'(byp_total) / real'(last_cycle - first_cycle + 1 - stall_cycles);
       $display(
-          "%-34s %5d mbs %7d regular %6d bypass  %6.3f regular/cycle %6.3f bypass/cycle %6.1f cycles/mb",
+          "%-34s %5d mbs %7d regular %6d bypass  %6.3f regular/cycle %6.3f bypass/cycle %6.1f cycles/mb %5.1f%% enabled",
           cases[c].label, cases[c].frame_mbs, exp_reg.size(), exp_byp.size(), reg_rate, byp_rate,
-          real'(last_cycle - first_cycle + 1) / real'(cases[c].frame_mbs));
+          real'(last_cycle - first_cycle + 1) / real'(cases[c].frame_mbs), 100.0 * enabled_share);
+      total_cycles += cycle - case_start;
+      total_edges += gated_edges - case_edges;
     end
+    $display("clock enabled in %0.1f%% of the cycles of all cases",
+             100.0 * real'(total_edges) / real'(total_cycles));
 
     if (errors != 0) begin
       $fatal(1, "%0d mismatches", errors);
