@@ -206,7 +206,7 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 
 The other units were timed alone by the same target on their present RTL: ``alr_fd`` +151.0 ps,
 ``alr_rec`` +137.4 ps, ``alr_cabac`` +111.8 ps (on the stage 2 range loop), ``alr_rc`` +57.8 ps
-(``i_cap`` to ``cap_held_r``) and ``alr_se`` +198.5 ps. ``alr_regs`` with the slice-count check has
+(``i_cap`` to ``cap_held_r``) and ``alr_se`` +147.5 ps. ``alr_regs`` with the slice-count check has
 +341.7 ps. The ``alr_cd`` row above is the unit before its clock enable and block-size rule
 changed, which give +329.2 ps on the path into its ``o_busy`` output.
 

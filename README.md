@@ -133,7 +133,7 @@ stage 3 hold of `alr_cabac` were added.
 | `alr_rec` | +137.4 ps | `make synth SYN_UNIT=rec` |
 | `alr_chroma` | +144.7 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
-| `alr_se` | +198.5 ps | `make synth SYN_UNIT=se` |
+| `alr_se` | +147.5 ps | `make synth SYN_UNIT=se` |
 | `alr_cabac` | +111.8 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal` | +9.1 ps | `make synth SYN_UNIT=nal` |
 
@@ -202,9 +202,6 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - The whole design meets the period (+108.4 ps) on the RTL before the byte cap, the
   reconstruction of every candidate and the stage 3 hold of `alr_cabac` were added. It has not
   been synthesized since (about 2.5 hours). Each changed unit meets the period alone.
-- `alr_se` keeps its clock while its transfers wait for `alr_cabac` (its regular queue,
-  generator and item FIFO count as busy while they only wait on downstream). `top.perf` does not
-  print its duty.
 - Dropping `release_r` from the clock enable of `alr_cd` is not caught by its test. By reasoning
   the term is redundant, but this has not been proved.
 - Mutant row 38 (an extra pass of an SATD loop in `alr_fd_satd`) survives its test and is
