@@ -235,6 +235,10 @@ module alr_cd
     o_row_release |=> !o_row_release)
   else $error("row release longer than one cycle");
 
+  a_release_clocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_row_release |-> mbprep_busy)
+  else $error("row release in a cycle without a clock");
+
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_idle |-> !o_mb_valid && !o_rb_valid && !o_nbr_valid)

@@ -308,9 +308,10 @@ module alr_cd_load
   assign o_half_loaded = loaded_r;
   assign o_idle = !(row_held_r || active_r || (loaded_r != '0) || release_r || sum_valid_r);
 
-  // a held row, a loaded half or a waiting read needs no clock
+  // a held row, a loaded half or a waiting read needs no clock. release_r needs none either,
+  // because its cycle is the one in which alr_cd_mbprep starts on the half just loaded.
   assign o_busy        = (i_row_valid && o_row_ready) || start || rb_fire || rb_take || nbr_fire
-                         || nbr_take || sum_valid_r || done || release_r;
+                         || nbr_take || sum_valid_r || done;
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
