@@ -1,216 +1,288 @@
 module tb_regs_header;
 
-  // every macro of sw/include/alr_regs.h, typed from doc/interface.rst
-  longint unsigned expected[string] = '{
-      // offsets
-      "ALR_REG_ID":
-      'h000,
-      "ALR_REG_CTRL": 'h004,
-      "ALR_REG_STATUS": 'h008,
-      "ALR_REG_CLK_FORCE": 'h00C,
-      "ALR_REG_IRQ_STATUS": 'h010,
-      "ALR_REG_IRQ_ENABLE": 'h014,
-      "ALR_REG_ERROR": 'h018,
-      "ALR_REG_LEVEL_IDC": 'h01C,
-      "ALR_REG_RING_BASE": 'h020,
-      "ALR_REG_RING_SIZE": 'h024,
-      "ALR_REG_RING_RDPTR": 'h028,
-      "ALR_REG_RING_WRPTR": 'h02C,
-      "ALR_REG_LUMA_ADDR": 'h040,
-      "ALR_REG_CHROMA_ADDR": 'h044,
-      "ALR_REG_LUMA_STRIDE": 'h048,
-      "ALR_REG_CHROMA_STRIDE": 'h04C,
-      "ALR_REG_SIZE": 'h050,
-      "ALR_REG_SLICE_MBS": 'h054,
-      "ALR_REG_QP": 'h058,
-      "ALR_REG_TARGET_BITS": 'h05C,
-      "ALR_REG_BYTE_CAP": 'h060,
-      "ALR_REG_OPTIONS": 'h064,
-      "ALR_REG_JOB_PUSH": 'h068,
-      "ALR_REG_REPORT_INFO": 'h080,
-      "ALR_REG_REPORT_OFFSET": 'h084,
-      "ALR_REG_REPORT_BYTES": 'h088,
-      "ALR_REG_REPORT_POP": 'h08C,
+  import alr_pkg::*;
+  import alr_regs_pkg::*;
 
-      // reset values
-      "ALR_ID_RESET":
-      'h414C_5201,
-      "ALR_CTRL_RESET": 0,
-      "ALR_STATUS_RESET": 0,
-      "ALR_CLK_FORCE_RESET": 0,
-      "ALR_IRQ_STATUS_RESET": 0,
-      "ALR_IRQ_ENABLE_RESET": 0,
-      "ALR_ERROR_RESET": 0,
-      "ALR_LEVEL_IDC_RESET": 62,
-      "ALR_RING_BASE_RESET": 0,
-      "ALR_RING_SIZE_RESET": 4096,
-      "ALR_RING_RDPTR_RESET": 0,
-      "ALR_RING_WRPTR_RESET": 0,
-      "ALR_LUMA_ADDR_RESET": 0,
-      "ALR_CHROMA_ADDR_RESET": 0,
-      "ALR_LUMA_STRIDE_RESET": 0,
-      "ALR_CHROMA_STRIDE_RESET": 0,
-      "ALR_SIZE_RESET": 0,
-      "ALR_SLICE_MBS_RESET": 0,
-      "ALR_QP_RESET": (51 << 16) | 26,
-      "ALR_TARGET_BITS_RESET": 0,
-      "ALR_BYTE_CAP_RESET": 0,
-      "ALR_OPTIONS_RESET": 0,
-      "ALR_JOB_PUSH_RESET": 0,
-      "ALR_REPORT_INFO_RESET": 0,
-      "ALR_REPORT_OFFSET_RESET": 0,
-      "ALR_REPORT_BYTES_RESET": 0,
-      "ALR_REPORT_POP_RESET": 0,
+  typedef longint unsigned value_table_t[string];
 
-      // fields
-      "ALR_CTRL_ABORT_SHIFT":
-      0,
-      "ALR_CTRL_ABORT_MASK": 'h1,
-      "ALR_STATUS_ALLOCATED_SHIFT": 0,
-      "ALR_STATUS_ALLOCATED_MASK": 'h7,
-      "ALR_STATUS_ACTIVE_SHIFT": 4,
-      "ALR_STATUS_ACTIVE_MASK": 'h70,
-      "ALR_STATUS_REPORTS_SHIFT": 8,
-      "ALR_STATUS_REPORTS_MASK": 'h700,
-      "ALR_STATUS_ABORTING_SHIFT": 12,
-      "ALR_STATUS_ABORTING_MASK": 'h1000,
-      "ALR_STATUS_BUSY_SHIFT": 13,
-      "ALR_STATUS_BUSY_MASK": 'h2000,
-      "ALR_CLK_FORCE_MASK": 'h3FF,
-      "ALR_IRQ_FRAME_DONE_SHIFT": 0,
-      "ALR_IRQ_FRAME_DONE_MASK": 'h1,
-      "ALR_IRQ_ERROR_SHIFT": 1,
-      "ALR_IRQ_ERROR_MASK": 'h2,
-      "ALR_IRQ_ABORT_DONE_SHIFT": 2,
-      "ALR_IRQ_ABORT_DONE_MASK": 'h4,
-      "ALR_ERROR_PUSH_INVALID_SHIFT": 0,
-      "ALR_ERROR_PUSH_INVALID_MASK": 'h1,
-      "ALR_ERROR_PUSH_FULL_SHIFT": 1,
-      "ALR_ERROR_PUSH_FULL_MASK": 'h2,
-      "ALR_ERROR_READ_BUS_ERROR_SHIFT": 2,
-      "ALR_ERROR_READ_BUS_ERROR_MASK": 'h4,
-      "ALR_ERROR_WRITE_BUS_ERROR_SHIFT": 3,
-      "ALR_ERROR_WRITE_BUS_ERROR_MASK": 'h8,
-      "ALR_ERROR_POP_EMPTY_SHIFT": 4,
-      "ALR_ERROR_POP_EMPTY_MASK": 'h10,
-      "ALR_LEVEL_IDC_SHIFT": 0,
-      "ALR_LEVEL_IDC_MASK": 'hFF,
-      "ALR_LUMA_STRIDE_SHIFT": 0,
-      "ALR_LUMA_STRIDE_MASK": 'hFFFF,
-      "ALR_CHROMA_STRIDE_SHIFT": 0,
-      "ALR_CHROMA_STRIDE_MASK": 'hFFFF,
-      "ALR_SIZE_WIDTH_SHIFT": 0,
-      "ALR_SIZE_WIDTH_MASK": 'h1FFF,
-      "ALR_SIZE_HEIGHT_SHIFT": 16,
-      "ALR_SIZE_HEIGHT_MASK": 'h1FFF_0000,
-      "ALR_SLICE_MBS_SHIFT": 0,
-      "ALR_SLICE_MBS_MASK": 'h1_FFFF,
-      "ALR_QP_QP_SHIFT": 0,
-      "ALR_QP_QP_MASK": 'h3F,
-      "ALR_QP_QP_MIN_SHIFT": 8,
-      "ALR_QP_QP_MIN_MASK": 'h3F00,
-      "ALR_QP_QP_MAX_SHIFT": 16,
-      "ALR_QP_QP_MAX_MASK": 'h3F_0000,
-      "ALR_QP_RC_ENABLE_SHIFT": 24,
-      "ALR_QP_RC_ENABLE_MASK": 'h100_0000,
-      "ALR_OPTIONS_DEBLOCK_DISABLE_SHIFT": 0,
-      "ALR_OPTIONS_DEBLOCK_DISABLE_MASK": 'h1,
-      "ALR_OPTIONS_CHROMA_QP_OFFSET_SHIFT": 8,
-      "ALR_OPTIONS_CHROMA_QP_OFFSET_MASK": 'h1F00,
-      "ALR_OPTIONS_AQ_STRENGTH_SHIFT": 16,
-      "ALR_OPTIONS_AQ_STRENGTH_MASK": 'h7_0000,
-      "ALR_REPORT_INFO_VALID_SHIFT": 0,
-      "ALR_REPORT_INFO_VALID_MASK": 'h1,
-      "ALR_REPORT_INFO_JOB_SHIFT": 4,
-      "ALR_REPORT_INFO_JOB_MASK": 'h30,
-      "ALR_REPORT_INFO_STATUS_SHIFT": 8,
-      "ALR_REPORT_INFO_STATUS_MASK": 'h700,
+  int unsigned errors = 0;
 
-      // limits
-      "ALR_RING_ALIGN":
-      64,
+  // limits stated in the text of doc/interface.rst, outside its tables
+  value_table_t limits = '{
+      "ALR_RING_ALIGN": 64,
       "ALR_RING_SIZE_MIN": 4096,
       "ALR_RING_SIZE_MAX": 'h8000_0000,
       "ALR_PIXEL_ALIGN": 16,
       "ALR_MAX_HEIGHT": 4320,
-      "ALR_JOB_SLOTS": 4,
-
-      // units in clock-control order
-      "ALR_UNIT_FETCH":
-      0,
-      "ALR_UNIT_CD": 1,
-      "ALR_UNIT_RC": 2,
-      "ALR_UNIT_FD": 3,
-      "ALR_UNIT_REC": 4,
-      "ALR_UNIT_CHROMA": 5,
-      "ALR_UNIT_NBR": 6,
-      "ALR_UNIT_SE": 7,
-      "ALR_UNIT_CABAC": 8,
-      "ALR_UNIT_NAL": 9,
-      "ALR_UNIT_COUNT": 10,
-
-      // frame status codes
-      "ALR_FRAME_COMPLETE":
-      0,
-      "ALR_FRAME_CAP_REACHED": 1,
-      "ALR_FRAME_ABORTED": 2,
-      "ALR_FRAME_READ_ERROR": 3,
-      "ALR_FRAME_WRITE_ERROR": 4,
-      "ALR_FRAME_CANCELLED": 5
+      "ALR_JOB_SLOTS": 4
   };
 
-  initial begin
-    string           build;
+  function automatic int unsigned lowest_bit(longint unsigned mask);
+    for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
+      if (mask[bit_index]) begin
+        return bit_index;
+      end
+    end
+    return 64;
+  endfunction
+
+  function automatic void add_field(ref value_table_t values, input string prefix,
+                                    input longint unsigned mask);
+    values[{prefix, "_SHIFT"}] = lowest_bit(mask);
+    values[{prefix, "_MASK"}]  = mask;
+  endfunction
+
+  function automatic void fail(input string message);
+    $display("%%Error: %s", message);
+    errors++;
+  endfunction
+
+  // every line must read as NAME VALUE, each name once
+  function automatic void load(input string path, ref value_table_t values);
+    int              file;
+    int              line_number;
+    string           line;
     string           name;
     longint unsigned value;
-    int              file;
-    int              fields;
-    int unsigned     errors;
-    int unsigned     lines;
-    bit              seen   [string];
 
-    errors = 0;
-    lines  = 0;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s, the prepare step did not run", path);
+    end
+    line_number = 0;
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      line_number++;
+      if ($sscanf(line, "%s %h", name, value) != 2 || name.substr(0, 3) != "ALR_") begin
+        fail($sformatf("%s:%0d cannot be read: %s", path, line_number, line));
+        continue;
+      end
+      if (values.exists(name)) begin
+        fail($sformatf("%s:%0d defines %s twice", path, line_number, name));
+      end
+      values[name] = value;
+    end
+    $fclose(file);
+    if (line_number == 0) begin
+      fail($sformatf("%s is empty", path));
+    end
+  endfunction
+
+  // values as the RTL packages define them
+  function automatic void rtl_values(ref value_table_t values);
+    status_reg_t  status;
+    size_reg_t    size;
+    qp_reg_t      qp;
+    options_reg_t options;
+    report_info_t report;
+
+    values["ALR_REG_ID"]            = ADDR_ID;
+    values["ALR_REG_CTRL"]          = ADDR_CTRL;
+    values["ALR_REG_STATUS"]        = ADDR_STATUS;
+    values["ALR_REG_CLK_FORCE"]     = ADDR_CLK_FORCE;
+    values["ALR_REG_IRQ_STATUS"]    = ADDR_IRQ_STATUS;
+    values["ALR_REG_IRQ_ENABLE"]    = ADDR_IRQ_ENABLE;
+    values["ALR_REG_ERROR"]         = ADDR_ERROR;
+    values["ALR_REG_LEVEL_IDC"]     = ADDR_LEVEL_IDC;
+    values["ALR_REG_RING_BASE"]     = ADDR_RING_BASE;
+    values["ALR_REG_RING_SIZE"]     = ADDR_RING_SIZE;
+    values["ALR_REG_RING_RDPTR"]    = ADDR_RING_RDPTR;
+    values["ALR_REG_RING_WRPTR"]    = ADDR_RING_WRPTR;
+    values["ALR_REG_LUMA_ADDR"]     = ADDR_LUMA_ADDR;
+    values["ALR_REG_CHROMA_ADDR"]   = ADDR_CHROMA_ADDR;
+    values["ALR_REG_LUMA_STRIDE"]   = ADDR_LUMA_STRIDE;
+    values["ALR_REG_CHROMA_STRIDE"] = ADDR_CHROMA_STRIDE;
+    values["ALR_REG_SIZE"]          = ADDR_SIZE;
+    values["ALR_REG_SLICE_MBS"]     = ADDR_SLICE_MBS;
+    values["ALR_REG_QP"]            = ADDR_QP;
+    values["ALR_REG_TARGET_BITS"]   = ADDR_TARGET_BITS;
+    values["ALR_REG_BYTE_CAP"]      = ADDR_BYTE_CAP;
+    values["ALR_REG_OPTIONS"]       = ADDR_OPTIONS;
+    values["ALR_REG_JOB_PUSH"]      = ADDR_JOB_PUSH;
+    values["ALR_REG_REPORT_INFO"]   = ADDR_REPORT_INFO;
+    values["ALR_REG_REPORT_OFFSET"] = ADDR_REPORT_OFFSET;
+    values["ALR_REG_REPORT_BYTES"]  = ADDR_REPORT_BYTES;
+    values["ALR_REG_REPORT_POP"]    = ADDR_REPORT_POP;
+
+    // reset values
+    values["ALR_ID_RESET"]          = ID_VALUE;
+    values["ALR_LEVEL_IDC_RESET"]   = LEVEL_IDC_RESET;
+    values["ALR_RING_SIZE_RESET"]   = RING_SIZE_RESET;
+    qp                              = '0;
+    qp.qp                           = QP_RESET;
+    qp.qp_max                       = QP_MAX_RESET;
+    values["ALR_QP_RESET"]          = 32'(qp);
+
+    // field layouts
+    status                          = '0;
+    status.allocated                = '1;
+    add_field(values, "ALR_STATUS_ALLOCATED", 32'(status));
+    status        = '0;
+    status.active = '1;
+    add_field(values, "ALR_STATUS_ACTIVE", 32'(status));
+    status         = '0;
+    status.reports = '1;
+    add_field(values, "ALR_STATUS_REPORTS", 32'(status));
+    status          = '0;
+    status.aborting = 1'b1;
+    add_field(values, "ALR_STATUS_ABORTING", 32'(status));
+    status      = '0;
+    status.busy = 1'b1;
+    add_field(values, "ALR_STATUS_BUSY", 32'(status));
+
+    size       = '0;
+    size.width = '1;
+    add_field(values, "ALR_SIZE_WIDTH", 32'(size));
+    size        = '0;
+    size.height = '1;
+    add_field(values, "ALR_SIZE_HEIGHT", 32'(size));
+
+    qp    = '0;
+    qp.qp = '1;
+    add_field(values, "ALR_QP_QP", 32'(qp));
+    qp        = '0;
+    qp.qp_min = '1;
+    add_field(values, "ALR_QP_QP_MIN", 32'(qp));
+    qp        = '0;
+    qp.qp_max = '1;
+    add_field(values, "ALR_QP_QP_MAX", 32'(qp));
+    qp           = '0;
+    qp.rc_enable = 1'b1;
+    add_field(values, "ALR_QP_RC_ENABLE", 32'(qp));
+
+    options                 = '0;
+    options.deblock_disable = 1'b1;
+    add_field(values, "ALR_OPTIONS_DEBLOCK_DISABLE", 32'(options));
+    options                  = '0;
+    options.chroma_qp_offset = '1;
+    add_field(values, "ALR_OPTIONS_CHROMA_QP_OFFSET", 32'(options));
+    options             = '0;
+    options.aq_strength = '1;
+    add_field(values, "ALR_OPTIONS_AQ_STRENGTH", 32'(options));
+
+    report       = '0;
+    report.valid = 1'b1;
+    add_field(values, "ALR_REPORT_INFO_VALID", 32'(report));
+    report     = '0;
+    report.job = '1;
+    add_field(values, "ALR_REPORT_INFO_JOB", 32'(report));
+    report        = '0;
+    report.status = frame_status_e'('1);
+    add_field(values, "ALR_REPORT_INFO_STATUS", 32'(report));
+
+    add_field(values, "ALR_SLICE_MBS", (64'(1) << SLICE_MBS_W) - 1);
+    add_field(values, "ALR_LEVEL_IDC", (64'(1) << $bits(LEVEL_IDC_RESET)) - 1);
+    add_field(values, "ALR_IRQ_FRAME_DONE", 64'(1) << IRQ_FRAME_DONE);
+    add_field(values, "ALR_IRQ_ERROR", 64'(1) << IRQ_ERROR);
+    add_field(values, "ALR_IRQ_ABORT_DONE", 64'(1) << IRQ_ABORT_DONE);
+    add_field(values, "ALR_ERROR_PUSH_INVALID", 64'(1) << ERROR_PUSH_INVALID);
+    add_field(values, "ALR_ERROR_PUSH_FULL", 64'(1) << ERROR_PUSH_FULL);
+    add_field(values, "ALR_ERROR_READ_BUS_ERROR", 64'(1) << ERROR_READ_BUS);
+    add_field(values, "ALR_ERROR_WRITE_BUS_ERROR", 64'(1) << ERROR_WRITE_BUS);
+    add_field(values, "ALR_ERROR_POP_EMPTY", 64'(1) << ERROR_POP_EMPTY);
+
+    // units and frame status codes
+    for (unit_e unit = unit.first();; unit = unit.next()) begin
+      values[{"ALR_", unit.name()}] = unit;
+      if (unit == unit.last()) begin
+        break;
+      end
+    end
+    values["ALR_UNIT_COUNT"]     = UNIT_COUNT;
+    values["ALR_CLK_FORCE_MASK"] = (64'(1) << UNIT_COUNT) - 1;
+    for (frame_status_e code = code.first();; code = code.next()) begin
+      values[{"ALR_", code.name()}] = code;
+      if (code == code.last()) begin
+        break;
+      end
+    end
+
+    // limits
+    values["ALR_RING_ALIGN"]    = 64'(1) << RING_ALIGN_W;
+    values["ALR_RING_SIZE_MIN"] = RING_SIZE_MIN;
+    values["ALR_RING_SIZE_MAX"] = RING_SIZE_MAX;
+    values["ALR_PIXEL_ALIGN"]   = 64'(1) << PIXEL_ALIGN_W;
+    values["ALR_MAX_HEIGHT"]    = MAX_HEIGHT;
+    values["ALR_JOB_SLOTS"]     = JOB_SLOTS;
+  endfunction
+
+  initial begin
+    string        build;
+    value_table_t header;
+    value_table_t map;
+    value_table_t rtl;
+    int unsigned  registers;
+    int unsigned  decoded;
+
     if (!$value$plusargs("build=%s", build)) begin
       build = ".";
     end
-    file = $fopen({build, "/header_values.txt"}, "r");
-    if (file == 0) begin
-      $fatal(1, "no header_values.txt in %s, the prepare step did not run", build);
+    load({build, "/header_values.txt"}, header);
+    load({build, "/map_values.txt"}, map);
+    foreach (limits[name]) begin
+      if (map.exists(name)) begin
+        fail($sformatf("%s is both a limit and a register map entry", name));
+      end
+      map[name] = limits[name];
     end
+    rtl_values(rtl);
 
-    while (!$feof(
-        file
-    )) begin
-      fields = $fscanf(file, "%s %h\n", name, value);
-      if (fields != 2) begin
-        continue;
-      end
-      lines++;
-      if (seen.exists(name)) begin
-        $error("%s defined twice", name);
-        errors++;
-      end
-      seen[name] = 1;
-      if (!expected.exists(name)) begin
-        $error("%s = 0x%0h is not in the register map", name, value);
-        errors++;
-      end else if (expected[name] != value) begin
-        $error("%s = 0x%0h, the register map gives 0x%0h", name, value, expected[name]);
-        errors++;
+    // header against the map, both ways
+    foreach (header[name]) begin
+      if (!map.exists(name)) begin
+        fail($sformatf("header %s = 0x%0h is not in the register map", name, header[name]));
+      end else if (header[name] != map[name]) begin
+        fail($sformatf(
+             "header %s = 0x%0h, the register map gives 0x%0h", name, header[name], map[name]));
       end
     end
-    $fclose(file);
-
-    foreach (expected[key]) begin
-      if (!seen.exists(key)) begin
-        $error("%s is missing from the header", key);
-        errors++;
+    foreach (map[name]) begin
+      if (!header.exists(name)) begin
+        fail($sformatf("%s = 0x%0h of the register map is missing from the header", name, map[name]
+             ));
       end
     end
 
-    $display("%0d macros checked against %0d map entries", lines, expected.num());
-    if (errors != 0 || lines == 0) begin
+    // RTL against the map
+    foreach (rtl[name]) begin
+      if (!map.exists(name)) begin
+        fail($sformatf("RTL value %s = 0x%0h is not in the register map", name, rtl[name]));
+      end else if (rtl[name] != map[name]) begin
+        fail($sformatf(
+             "RTL value %s = 0x%0h, the register map gives 0x%0h", name, rtl[name], map[name]));
+      end
+    end
+    registers = 0;
+    foreach (map[name]) begin
+      if (name.len() > 8 && name.substr(0, 7) == "ALR_REG_") begin
+        registers++;
+        if (!rtl.exists(name)) begin
+          fail($sformatf("register %s of the map has no address in the RTL", name));
+        end
+      end
+    end
+
+    // the address decoder selects exactly the registers of the map
+    decoded = 0;
+    for (reg_sel_e sel = sel.first();; sel = sel.next()) begin
+      if (sel != SEL_NONE) begin
+        decoded++;
+        if (!map.exists({"ALR_REG_", sel.name().substr(4, sel.name().len() - 1)})) begin
+          fail($sformatf("decoder entry %s is not a register of the map", sel.name()));
+        end
+      end
+      if (sel == sel.last()) begin
+        break;
+      end
+    end
+    if (decoded != registers) begin
+      fail($sformatf("the decoder selects %0d registers, the map lists %0d", decoded, registers));
+    end
+
+    $display("%0d header macros, %0d map entries (%0d registers), %0d RTL values compared",
+             header.num(), map.num(), registers, rtl.num());
+    if (errors != 0 || registers == 0) begin
       $fatal(1, "TEST FAILED: %0d differences", errors);
     end
     $display("TEST PASSED");
