@@ -251,8 +251,7 @@ until its commit, and for ``alr_rc`` to take a macroblock.
 Module              Terms
 =================== ============================================================================
 ``alr_cd_load``     A row token taken, the first cycle of a load, a row buffer or top-line
-                    request accepted, read data taken, the block-sum stage, the end of a load,
-                    the row release pulse
+                    request accepted, read data taken, the block-sum stage, the end of a load
 ``alr_cd_mbprep``   A start, or a valid in any of the seven stages
 ``alr_cd_blkprep``  A start, or a valid in either stage
 ``alr_cd_engine``   A row issued, a valid in stages P to C, the block, macroblock and start
@@ -270,9 +269,13 @@ transfer completes as follows. The ready or valid that completes it (``i_mb_read
 enters ``o_busy`` through combinational logic in the same cycle. The gate latches its enable
 while the clock is low, so the edge that ends the transfer cycle reaches the unit and the output
 register is cleared or reloaded there. These inputs are therefore timed into the gate enable
-within one cycle, like any other path to it. Every registered pulse (``o_row_release`` and the
-internal start and result pulses) is itself a term of ``o_busy``, so a pulse never outlasts one
-cycle when the clock stops behind it.
+within one cycle, like any other path to it. Every internal start and result pulse is itself a
+term of ``o_busy``, so a pulse never outlasts one cycle when the clock stops behind it.
+``o_row_release`` is the exception. It is high in the cycle after the end of a load, and that
+cycle is always the start of ``alr_cd_mbprep`` on the half just loaded, because the 16x16
+reference step takes the halves in the order in which they are loaded and a half is loaded
+again only after its release has cleared its ready flag. The assertion
+``a_release_clocked`` checks that the release cycle is clocked.
 
 Every datapath register loads only in a cycle in which its stage valid or the handshake that
 delivers its operand is high. The registers below load in every clocked cycle. They are all
@@ -319,6 +322,7 @@ Assertion                   Checks
 ``a_release_held_slot``,    A release is for a row that is held, once per row, and lasts one cycle
 ``a_release_per_row``,
 ``a_release_pulse``
+``a_release_clocked``       A row release falls in a cycle in which ``alr_cd_mbprep`` is busy
 ``a_accept_free_slot``      A token does not name a slot still held
 ``a_rb_data_expected``,     Read data only for requests made, at most two top-line reads
 ``a_nbr_outstanding``       outstanding
