@@ -253,6 +253,8 @@ Variant                MAX_WIDTH READ_OUTSTANDING Cases
 ``top.mblimit``        7680      8                mblimit, with the limit enforced
 ``top.mblimit_events`` 7680      8                mblimit_events, with the limit enforced
 ``top.mblimit_cap``    7680      8                mblimit_cap, with the limit enforced
+``top.width_3840``     3840      3                crop, slices, queue, reset
+``top.outstanding_5``  5760      5                bus_errors, ring_full, crop, single
 ====================== ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -563,12 +565,15 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.mblimit``, ``top.mblimit_events``, ``top.mblimit_cap``
      - Macroblock bits check, the model's report checked in the prepare
        step, requirements ``pcm`` to ``pcm_top``, stream and decoding checks
-   * - MAX_WIDTH 1920 and 7680
-     - ``top.narrow`` (1920), the other variants (7680)
-     - All checks, and a frame of the full width and a push above it in each (width_limit,
-       wide)
-   * - READ_OUTSTANDING 2, 4 and 8
-     - ``top.narrow`` (2), ``top.errors`` (4), ``top.basic`` and ``top.perf`` (8)
+   * - MAX_WIDTH 1920, 3840, 5760 and 7680
+     - ``top.narrow`` (1920), ``top.width_3840`` (3840), ``top.outstanding_5`` (5760), the
+       other variants (7680)
+     - All checks, and in the 1920 and 7680 builds a frame of the full width and a push above
+       it (width_limit, wide). The widest frame in the 3840 and 5760 builds is 1920 pixels
+       (crop), so their full width and their width limit are not exercised.
+   * - READ_OUTSTANDING 2 to 5 and 8
+     - ``top.narrow`` (2), ``top.width_3840`` (3), ``top.errors`` (4), ``top.outstanding_5``
+       (5), ``top.basic`` and ``top.perf`` (8)
      - All checks
    * - 1080-line cropping
      - ``top.narrow`` (crop, hd)
