@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the header macros that the register map of doc/interface.rst implies, one
-"NAME 0xVALUE" line each, and fails on any table entry that it cannot read."""
+"""Prints the header macros that the register map of doc/interface.rst implies."""
 import re
 import sys
 
@@ -26,7 +25,6 @@ def border(line):
 
 
 def read_table(lines, start):
-    """Reads the simple table whose first border is lines[start]; returns rows and the end."""
     spans = [match.span() for match in re.finditer(r"=+", lines[start])]
     columns = len(spans)
 
@@ -66,7 +64,6 @@ def read_table(lines, start):
 
 
 def tables(lines, start, end):
-    """Yields (title, rows) for every table in lines[start:end], with the bold title above it."""
     title = None
     index = start
     while index < end:
