@@ -355,10 +355,11 @@ the three mblimit variants is coded with deblocking disabled, so that the decodi
 compares every sample, those of I_PCM macroblocks included.
 
 The 1080-line crop is covered twice: by the 64x1080 frame, which keeps the case short, and by
-one 1920x1080 frame at QP 51, which takes about 1.3 million cycles. The full width of each
-build is covered by a frame one macroblock row high. The slow case runs the same frame with
-latencies several times longer than the block is sized for, because nothing in the design may
-depend on the clock rate.
+one 1920x1080 frame at QP 51, which takes about 1.3 million cycles. The full width of the 1920
+and 7680 builds is covered by a frame one macroblock row high. The 3840 and 5760 builds run
+existing cases, whose widest frame (``crop_8``) is 1920 pixels wide, with three and five read
+bursts in flight. The slow case runs the same frame with latencies several times longer than
+the block is sized for, because nothing in the design may depend on the clock rate.
 
 Five NumPy patterns of ``gen_content.py`` were written for these cases:
 
