@@ -119,7 +119,8 @@ module alr_fd_sched
   logic      [     SLOTS-1:0][ COST_W-1:0]      best_cost_r;
   logic      [     SLOTS-1:0][        1:0]      best_index_r;
   logic      [     SLOTS-1:0][        2:0]      stored_r;
-  logic      [     SLOTS-1:0][        2:0]      sent_r;
+  logic      [     SLOTS-1:0]                   run_due_r;
+  logic      [     SLOTS-1:0][        1:0]      run_index_r;
   logic      [     SLOTS-1:0]                   decide_pending_r;
   logic      [    SLOT_W-1:0]                   older_r;
 
@@ -148,7 +149,8 @@ module alr_fd_sched
   logic      [     SLOTS-1:0]                   decide_load;
   logic      [     SLOTS-1:0]                   run_load;
   logic      [     SLOTS-1:0]                   run_waiting;
-  logic      [     SLOTS-1:0]                   all_sent;
+  logic                                         restart;
+  logic                                         restart_load;
   logic                                         fresh_request;
   logic                                         fresh_load;
   logic      [   ENTRY_W-1:0]                   release_entry;
@@ -268,30 +270,37 @@ module alr_fd_sched
   assign o_decide_slot = cost_tag.slot;
   assign o_decide_index = final_index;
 
-  // runs waiting in a slot, and slots whose runs are all sent
+  // a run is due for candidate 0 from the setup and for every later candidate that costs less
+  // than all before it; a due run waits in the slot until its prediction is stored
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      run_waiting[s] = sent_r[s] != stored_r[s];
-      all_sent[s]    = sent_r[s] == slot_count_r[s];
+      run_waiting[s] = run_due_r[s] && (stored_r[s] > 3'(run_index_r[s]));
     end
   end
 
-  assign fresh_request = cand_valid_r[0] && (sent_r[cand_tag_r[0].slot] == 3'(cand_tag_r[0].index));
+  assign fresh_request = cand_valid_r[0] && run_due_r[cand_tag_r[0].slot]
+      && (run_index_r[cand_tag_r[0].slot] == cand_tag_r[0].index);
 
-  // port to reconstruction: quadrants, then decisions, then stored runs, then fresh predictions,
+  // a later candidate cheaper than every earlier one restarts reconstruction on itself
+  assign restart = i_cost_valid && (cost_tag.index != 2'd0) && cost_wins;
+
+  // port to reconstruction: quadrants, restarts, decisions, stored runs, then fresh predictions,
   // the older block first, so a newer block never holds back the older one's decision
   always_comb begin
     logic [SLOT_W-1:0] older;
     logic [SLOT_W-1:0] newer;
-    older       = older_r;
-    newer       = !older_r;
-    decide_load = '0;
-    run_load    = '0;
-    fresh_load  = 1'b0;
+    older        = older_r;
+    newer        = !older_r;
+    restart_load = 1'b0;
+    decide_load  = '0;
+    run_load     = '0;
+    fresh_load   = 1'b0;
     if (i_port_free && (whole_r != WHOLE_QUADS)) begin
-      if (decide_pending_r[older] && all_sent[older]) begin
+      if (restart) begin
+        restart_load = 1'b1;
+      end else if (decide_pending_r[older] && !run_due_r[older]) begin
         decide_load[older] = 1'b1;
-      end else if (decide_pending_r[newer] && all_sent[newer]) begin
+      end else if (decide_pending_r[newer] && !run_due_r[newer]) begin
         decide_load[newer] = 1'b1;
       end else if (run_waiting[older]) begin
         run_load[older] = 1'b1;
@@ -310,12 +319,14 @@ module alr_fd_sched
   assign o_quad_entry = mb_entry_r[whole_mb_r];
   assign o_quad_tag = mb_tag_r[whole_mb_r];
 
-  assign o_load = quad_load || (decide_load != '0) || (run_load != '0) || fresh_load;
+  assign o_load = quad_load || restart_load || (decide_load != '0) || (run_load != '0) || fresh_load;
   assign o_load_quad = quad_load;
   assign o_load_commit = decide_load != '0;
   assign o_load_fresh = fresh_load;
   always_comb begin
-    if (fresh_load) begin
+    if (restart_load) begin
+      o_load_slot = cost_tag.slot;
+    end else if (fresh_load) begin
       o_load_slot = cand_tag_r[0].slot;
     end else if ((decide_load[1] || run_load[1])) begin
       o_load_slot = 1'b1;
@@ -326,12 +337,14 @@ module alr_fd_sched
   always_comb begin
     if (quad_load) begin
       o_load_index = quad_wait_r;
+    end else if (restart_load) begin
+      o_load_index = cost_tag.index;
     end else if (fresh_load) begin
       o_load_index = cand_tag_r[0].index;
     end else if (decide_load != '0) begin
       o_load_index = best_index_r[o_load_slot];
     end else begin
-      o_load_index = sent_r[o_load_slot][1:0];
+      o_load_index = run_index_r[o_load_slot];
     end
   end
 
@@ -357,7 +370,7 @@ module alr_fd_sched
       cand_valid_r     <= '0;
       slot_busy_r      <= '0;
       stored_r         <= '0;
-      sent_r           <= '0;
+      run_due_r        <= '0;
       decide_pending_r <= '0;
       older_r          <= '0;
       whole_r          <= WHOLE_IDLE;
@@ -395,7 +408,8 @@ module alr_fd_sched
           slot_count_r[free_slot]     <= mb_count_r[pick][mb_blk_r[pick]];
           best_index_r[free_slot]     <= '0;
           stored_r[free_slot]         <= '0;
-          sent_r[free_slot]           <= '0;
+          run_due_r[free_slot]        <= 1'b1;
+          run_index_r[free_slot]      <= '0;
           decide_pending_r[free_slot] <= 1'b0;
           older_r                     <= slot_busy_r[!free_slot] ? !free_slot : free_slot;
           gap_r                       <= mb_count_r[pick][mb_blk_r[pick]] - 1'b1;
@@ -425,11 +439,11 @@ module alr_fd_sched
         stored_r[cand_tag_r[0].slot] <= stored_r[cand_tag_r[0].slot] + 1'b1;
       end
       if (fresh_load) begin
-        sent_r[cand_tag_r[0].slot] <= sent_r[cand_tag_r[0].slot] + 1'b1;
+        run_due_r[cand_tag_r[0].slot] <= 1'b0;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (run_load[s]) begin
-          sent_r[s] <= sent_r[s] + 1'b1;
+          run_due_r[s] <= 1'b0;
         end
         if (decide_load[s]) begin
           decide_pending_r[s] <= 1'b0;
@@ -446,6 +460,10 @@ module alr_fd_sched
         if (cost_tag.last) begin
           decide_pending_r[cost_tag.slot] <= 1'b1;
         end
+      end
+      if (restart) begin
+        run_due_r[cost_tag.slot]   <= !restart_load;
+        run_index_r[cost_tag.slot] <= cost_tag.index;
       end
 
       // intra 16x16 quadrants, one launched per cycle while the port keeps up
@@ -526,7 +544,7 @@ module alr_fd_sched
   end
 
   assign o_busy = o_open || wake_r || (ref_valid_r != '0) || issue_active_r
-      || (cand_valid_r != '0) || (run_waiting != '0) || (decide_pending_r != '0)
+      || (cand_valid_r != '0) || (run_due_r != '0) || (decide_pending_r != '0)
       || (whole_r != WHOLE_IDLE) || quad_ready_r || i_cost_valid || i_refs8_valid
       || i_commit_valid || i_written_valid;
 
@@ -585,10 +603,47 @@ module alr_fd_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_setup |-> ready[pick])
   else $error("block read before its neighbours committed");
 
+  logic [SLOTS-1:0][1:0] last_sent_r;
+  logic [SLOTS-1:0]      any_sent_r;
+  logic                  run_cheapest;
+
+  always_ff @(posedge i_clk) begin
+    if (o_setup && !o_setup_i16) begin
+      any_sent_r[free_slot] <= 1'b0;
+    end
+    if (o_load && !o_load_commit && !o_load_quad) begin
+      last_sent_r[o_load_slot] <= o_load_index;
+      any_sent_r[o_load_slot]  <= 1'b1;
+    end
+  end
+
+  // a run of a later candidate against every earlier cost of its block
+  always_comb begin
+    logic [COST_W-1:0] own;
+    own          = restart_load ? i_cost : seen_cost_r[o_load_slot][o_load_index];
+    run_cheapest = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      if ((2'(index) < o_load_index) && (own >= seen_cost_r[o_load_slot][index])) begin
+        run_cheapest = 1'b0;
+      end
+    end
+  end
+
   a_lowest_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_load_commit |-> lowest_ok[o_load_slot] && all_sent[o_load_slot])
-  else $error("decision for a candidate that is not the cheapest or ahead of a run");
+    o_load_commit |-> lowest_ok[o_load_slot] && !run_due_r[o_load_slot]
+        && any_sent_r[o_load_slot] && (last_sent_r[o_load_slot] == o_load_index))
+  else $error("decision for a candidate that is not the cheapest or not the last run sent");
+
+  a_run_cheapest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_load && !o_load_commit && !o_load_quad |-> run_cheapest)
+  else $error("run of a candidate that is not the cheapest so far");
+
+  a_restart_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    restart && i_port_free && (whole_r != WHOLE_QUADS) |-> restart_load)
+  else $error("restart held back from a free port");
 
   a_issue_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
