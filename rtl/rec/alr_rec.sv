@@ -38,11 +38,11 @@ module alr_rec
 );
 
   localparam int unsigned TAGS = 2 ** TAG_W;
-  localparam int unsigned FRONT = 9;
-  localparam int unsigned STAGES = 14;
-  localparam int unsigned FWD_LAST = 4;
-  localparam int unsigned QUANT_LAST = 6;
-  localparam int unsigned DEQ_LAST = 8;
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned FWD_LAST = 1;
+  localparam int unsigned QUANT_LAST = 3;
+  localparam int unsigned DEQ_LAST = 4;
+  localparam int unsigned FRONT = DEQ_LAST + 1;
 
   typedef struct packed {
     logic [RUN_ID_W-1:0]        id;
@@ -61,19 +61,6 @@ module alr_rec
     logic [1:0][1:0][DEQ_W-1:0] dcy;
   } meta_t;
 
-  typedef struct packed {
-    logic [RUN_ID_W-1:0]    id;
-    logic                   final_run;
-    logic [1:0]             cand;
-    logic [TAG_W-1:0]       tag;
-    logic [1:0]             blk;
-    logic                   i16;
-    logic [I8_MODE_W-1:0]   mode;
-    logic [COEF_SLOT_W-1:0] slot;
-    nbr_wr_req_t            nbr;
-    coef_t [3:0]            dc_level;
-  } out_meta_t;
-
   typedef enum logic [1:0] {
     I16_IDLE,
     I16_COLLECT,
@@ -82,103 +69,74 @@ module alr_rec
   } i16_state_e;
 
   // pipeline state
-  logic       [         STAGES-1:0]                                           valid_r;
-  logic       [         STAGES-1:0]                                           stage_in;
-  meta_t      [         STAGES-1:0]                                           meta_r;
-  blk_pix_t   [          FRONT-1:0]                                           pred_r;
-  blk_coef_t  [STAGES-DEQ_LAST-2:0]                                           level_r;
-  logic                                                                       adv;
-  logic                                                                       run_fire;
-  logic                                                                       commit_fire;
-  meta_t                                                                      in_meta;
-  meta_t                                                                      inject_meta;
-  logic                                                                       inject;
-  logic                                                                       injecting;
-  logic                                                                       to_dequant;
-  logic                                                                       to_store;
+  logic       [      STAGES-1:0]                    valid_r;
+  logic       [      STAGES-1:0]                    stage_in;
+  meta_t      [      STAGES-1:0]                    meta_r;
+  blk_pix_t   [       FRONT-1:0]                    pred_r;
+  blk_coef_t  [STAGES-FRONT-1:0]                    level_r;
+  logic                                             adv;
+  logic                                             run_fire;
+  logic                                             commit_fire;
+  meta_t                                            in_meta;
+  meta_t                                            inject_meta;
+  logic                                             inject;
+  logic                                             injecting;
+  logic                                             to_dequant;
+  logic                                             to_store;
+  logic                                             deq_pre_load;
+  logic                                             deq_pre_i16;
 
   // datapath results
-  logic                                                                       fwd_valid;
-  blk_coef_t                                                                  fwd_coef;
-  logic       [                7:0][            7:0][MAG_W-1:0]               fwd_mag;
-  logic       [                7:0][            7:0]                          fwd_neg;
-  logic                                                                       quant_valid;
-  logic       [                7:0][            7:0][MAG_W-1:0]               quant_mag;
-  logic       [                7:0][            7:0]                          quant_neg;
-  logic       [                7:0][            7:0][MAG_W-1:0]               deq_mag_in;
-  logic       [                7:0][            7:0]                          deq_neg_in;
-  logic                                                                       deq_valid;
-  blk_coef_t                                                                  deq_level;
-  logic       [                7:0][            7:0][DEQ_W-1:0]               deq_out;
-  logic                                                                       inv_valid;
-  blk_pix_t                                                                   inv_recon;
-  blk_pix_t                                                                   deq_pred_in;
+  logic                                             fwd_valid;
+  blk_coef_t                                        fwd_coef;
+  logic                                             quant_valid;
+  blk_coef_t                                        quant_level;
+  blk_coef_t                                        deq_level_in;
+  logic                                             deq_valid;
+  blk_coef_t                                        deq_level;
+  logic       [             7:0][7:0][   DEQ_W-1:0] deq_out;
+  logic                                             inv_valid;
+  blk_pix_t                                         inv_recon;
 
   // run table
-  logic       [       RUN_ID_W-1:0]                                           next_id_r;
-  logic       [           TAGS-1:0][            3:0][      3:0][RUN_ID_W-1:0] latest_id_r;
-  logic       [           TAGS-1:0][            3:0]                          decided_r;
-  logic       [           TAGS-1:0][            3:0][      1:0]               winner_r;
+  logic       [    RUN_ID_W-1:0]                    next_id_r;
+  logic       [        TAGS-1:0][3:0][RUN_ID_W-1:0] latest_id_r;
+  logic       [        TAGS-1:0][3:0]               decided_r;
+  logic       [        TAGS-1:0][3:0][         1:0] winner_r;
 
   // intra 16x16 store and dc path
-  i16_state_e                                                                 i16_state_r;
-  i16_state_e                                                                 i16_state_nxt;
-  logic       [                1:0]                                           i16_count_r;
-  logic       [                1:0]                                           inject_quad_r;
-  logic       [                3:0]                                           stored_r;
-  meta_t                                                                      i16_meta_r;
-  logic       [                3:0][            7:0][      7:0][   MAG_W-1:0] store_mag_r;
-  logic       [                3:0][            7:0][      7:0]               store_neg_r;
-  blk_pix_t   [                3:0]                                           store_pred_r;
-  coef_t      [                3:0][            3:0]                          dc_in_r;
-  logic                                                                       dc_start_r;
-  logic                                                                       dc_ready_r;
-  logic                                                                       dc_valid;
-  coef_t      [                3:0][            3:0]                          dc_level;
-  logic       [                3:0][            3:0][DEQ_W-1:0]               dc_dcy;
-  logic                                                                       i16_accept;
+  i16_state_e                                       i16_state_r;
+  i16_state_e                                       i16_state_nxt;
+  logic       [             1:0]                    i16_count_r;
+  logic       [             1:0]                    inject_quad_r;
+  logic       [             3:0]                    stored_r;
+  meta_t                                            i16_meta_r;
+  blk_coef_t  [             3:0]                    store_level_r;
+  blk_pix_t   [             3:0]                    store_pred_r;
+  coef_t      [             3:0][3:0]               dc_in_r;
+  logic                                             dc_start_r;
+  logic                                             dc_ready_r;
+  logic                                             dc_valid;
+  coef_t      [             3:0][3:0]               dc_level;
+  logic       [             3:0][3:0][   DEQ_W-1:0] dc_dcy;
+  logic                                             i16_accept;
 
   // output stage
-  logic                                                                       out_valid_r;
-  out_meta_t                                                                  out_meta_r;
-  blk_coef_t                                                                  out_level_r;
-  blk_pix_t                                                                   out_recon_r;
-  pix8_t                                                                      out_right;
-  pix8_t                                                                      out_bottom;
-  logic                                                                       superseded;
-  logic                                                                       lost;
-  logic                                                                       decided;
-  logic                                                                       writer_ok;
-  logic                                                                       nbr_ok;
-  logic                                                                       out_last;
-  logic                                                                       can_commit;
-  logic                                                                       out_leave;
-  logic                                                                       commit;
-  logic       [                7:0][COEF_WORD_W-1:0]                          out_words;
-  logic                                                                       out_nonzero;
+  logic                                             out_valid_r;
+  out_meta_t                                        out_meta;
+  logic                                             superseded;
+  logic                                             decided;
+  logic                                             out_wait;
+  logic                                             out_idle;
+  logic                                             out_active;
+  blk_coef_t                                        out_level;
 
-  // coefficient writer
-  logic                                                                       wr_active_r;
-  logic       [                2:0]                                           wr_count_r;
-  logic       [                7:0][COEF_WORD_W-1:0]                          wr_words_r;
-  blk_pix_t                                                                   wr_recon_r;
-  logic       [    COEF_SLOT_W-1:0]                                           wr_slot_r;
-  logic       [                1:0]                                           wr_blk_r;
-  logic       [          TAG_W-1:0]                                           wr_tag_r;
-  logic                                                                       wr_last_r;
-
-  // top-line writer
-  logic                                                                       nbr_valid_r;
-  pix8_t      [           TAGS-1:0]                                           low_half_r;
-  pix8_t      [           TAGS-1:0]                                           high_half_r;
-  logic       [           TAGS-1:0][  I8_MODE_W-1:0]                          mode2_r;
-  logic       [           TAGS-1:0][  I8_MODE_W-1:0]                          mode3_r;
-
-  logic                                                                       done_valid_r;
-  rec_done_t                                                                  done_r;
+  logic       [       ENTRY_W:0]                    order_count_r;
 
   // input
-  assign i16_accept = (i16_state_r == I16_IDLE)
+  // An Intra 16x16 macroblock starts only when at most three blocks wait for the coefficient
+  // writer, so its four quadrants always find room in the writer queue when they commit.
+  assign i16_accept = ((i16_state_r == I16_IDLE) && (!i_blk.i16 || (32'(order_count_r) <= 3)))
       || ((i16_state_r == I16_COLLECT) && i_blk.i16 && (i_blk.blk == i16_count_r)
           && (i_blk.tag == i16_meta_r.tag));
   assign o_blk_ready = (i_blk.op == REC_COMMIT) || (adv && i16_accept);
@@ -207,8 +165,8 @@ module alr_rec
   assign to_dequant = (valid_r[QUANT_LAST] && !to_store) || injecting;
 
   always_comb begin
-    stage_in             = {valid_r[STAGES-2:0], run_fire};
-    stage_in[DEQ_LAST-1] = to_dequant;
+    stage_in           = {valid_r[STAGES-2:0], run_fire};
+    stage_in[DEQ_LAST] = to_dequant;
   end
 
   always_ff @(posedge i_clk) begin
@@ -236,7 +194,7 @@ module alr_rec
             dc_dcy[2*32'(inject_quad_r[1])+sub_y][2*32'(inject_quad_r[0])+sub_x];
       end
     end
-    inject_meta.id = latest_id_r[i16_meta_r.tag][inject_quad_r][0];
+    inject_meta.id = latest_id_r[i16_meta_r.tag][inject_quad_r];
   end
 
   always_ff @(posedge i_clk) begin
@@ -244,7 +202,7 @@ module alr_rec
       if (adv && stage_in[stage]) begin
         if (stage == 0) begin
           meta_r[stage] <= in_meta;
-        end else if ((stage == DEQ_LAST - 1) && injecting) begin
+        end else if ((stage == DEQ_LAST) && injecting) begin
           meta_r[stage] <= inject_meta;
         end else begin
           meta_r[stage] <= meta_r[stage-1];
@@ -255,17 +213,16 @@ module alr_rec
       if (adv && stage_in[stage]) begin
         if (stage == 0) begin
           pred_r[stage] <= i_blk.pred;
-        end else if ((stage == DEQ_LAST - 1) && injecting) begin
+        end else if ((stage == DEQ_LAST) && injecting) begin
           pred_r[stage] <= store_pred_r[inject_quad_r];
         end else begin
           pred_r[stage] <= pred_r[stage-1];
         end
       end
     end
-    for (int stage = DEQ_LAST + 1; stage < STAGES; stage++) begin
+    for (int stage = FRONT; stage < STAGES; stage++) begin
       if (adv && stage_in[stage]) begin
-        level_r[stage-DEQ_LAST-1] <= (stage == DEQ_LAST + 1) ? deq_level
-                                                               : level_r[stage-DEQ_LAST-2];
+        level_r[stage-FRONT] <= (stage == FRONT) ? deq_level : level_r[stage-FRONT-1];
       end
     end
   end
@@ -281,46 +238,44 @@ module alr_rec
       .i_src  (i_blk.src),
       .i_pred (i_blk.pred),
       .o_valid(fwd_valid),
-      .o_coef (fwd_coef),
-      .o_mag  (fwd_mag),
-      .o_neg  (fwd_neg)
+      .o_coef (fwd_coef)
   );
 
   alr_rec_quant u_quant (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_adv  (adv),
-      .i_valid(fwd_valid),
-      .i_small(meta_r[FWD_LAST].i16),
-      .i_zero (meta_r[FWD_LAST].zero),
-      .i_split(meta_r[FWD_LAST].split),
-      .i_mag  (fwd_mag),
-      .i_neg  (fwd_neg),
-      .o_valid(quant_valid),
-      .o_mag  (quant_mag),
-      .o_neg  (quant_neg)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_adv      (adv),
+      .i_pre_valid(valid_r[0]),
+      .i_pre_small(meta_r[0].i16),
+      .i_pre_split(meta_r[0].split),
+      .i_valid    (fwd_valid),
+      .i_zero     (meta_r[FWD_LAST].zero),
+      .i_coef     (fwd_coef),
+      .o_valid    (quant_valid),
+      .o_level    (quant_level)
   );
 
-  assign deq_mag_in = injecting ? store_mag_r[inject_quad_r] : quant_mag;
-  assign deq_neg_in = injecting ? store_neg_r[inject_quad_r] : quant_neg;
+  // The second pass takes its constants while the dc path runs, because no other block can
+  // reach the dequantizer until its last quadrant has been injected.
+  assign deq_pre_i16  = (i16_state_r == I16_WAIT_DC);
+  assign deq_pre_load = (adv && valid_r[QUANT_LAST-1]) || deq_pre_i16;
+  assign deq_level_in = injecting ? store_level_r[inject_quad_r] : quant_level;
 
   alr_rec_dequant u_dequant (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_adv  (adv),
-      .i_valid(to_dequant),
-      .i_small(injecting || meta_r[QUANT_LAST].i16),
-      .i_split(injecting ? i16_meta_r.split : meta_r[QUANT_LAST].split),
-      .i_mag  (deq_mag_in),
-      .i_neg  (deq_neg_in),
-      .o_valid(deq_valid),
-      .o_level(deq_level),
-      .o_deq  (deq_out)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_adv      (adv),
+      .i_pre_load (deq_pre_load),
+      .i_pre_small(deq_pre_i16 || meta_r[QUANT_LAST-1].i16),
+      .i_pre_split(deq_pre_i16 ? i16_meta_r.split : meta_r[QUANT_LAST-1].split),
+      .i_valid    (to_dequant),
+      .i_level    (deq_level_in),
+      .o_valid    (deq_valid),
+      .o_level    (deq_level),
+      .o_deq      (deq_out)
   );
-
-  assign deq_pred_in = pred_r[DEQ_LAST];
 
   alr_rec_inv u_inv (
       .i_clk   (i_clk),
@@ -332,7 +287,7 @@ module alr_rec
       .i_dc_sel(meta_r[DEQ_LAST].pass2),
       .i_dc    (meta_r[DEQ_LAST].dcy),
       .i_deq   (deq_out),
-      .i_pred  (deq_pred_in),
+      .i_pred  (pred_r[DEQ_LAST]),
       .o_valid (inv_valid),
       .o_recon (inv_recon)
   );
@@ -345,17 +300,15 @@ module alr_rec
       winner_r  <= '0;
       for (int tag = 0; tag < TAGS; tag++) begin
         for (int blk = 0; blk < 4; blk++) begin
-          for (int cand = 0; cand < 4; cand++) begin
-            latest_id_r[tag][blk][cand] <= '0;
-          end
+          latest_id_r[tag][blk] <= '0;
         end
       end
     end else begin
       if (run_fire) begin
-        next_id_r                                     <= next_id_r + 1'b1;
-        latest_id_r[i_blk.tag][i_blk.blk][i_blk.cand] <= next_id_r;
-        decided_r[i_blk.tag][i_blk.blk]               <= i_blk.final_run;
-        winner_r[i_blk.tag][i_blk.blk]                <= i_blk.cand;
+        next_id_r                         <= next_id_r + 1'b1;
+        latest_id_r[i_blk.tag][i_blk.blk] <= next_id_r;
+        decided_r[i_blk.tag][i_blk.blk]   <= i_blk.final_run;
+        winner_r[i_blk.tag][i_blk.blk]    <= i_blk.cand;
       end
       if (commit_fire) begin
         decided_r[i_blk.tag][i_blk.blk] <= 1'b1;
@@ -435,9 +388,8 @@ module alr_rec
       i16_meta_r <= in_meta;
     end
     if (adv && to_store) begin
-      store_mag_r[meta_r[QUANT_LAST].blk]  <= quant_mag;
-      store_neg_r[meta_r[QUANT_LAST].blk]  <= quant_neg;
-      store_pred_r[meta_r[QUANT_LAST].blk] <= pred_r[QUANT_LAST];
+      store_level_r[meta_r[QUANT_LAST].blk] <= quant_level;
+      store_pred_r[meta_r[QUANT_LAST].blk]  <= pred_r[QUANT_LAST];
     end
     if (adv && fwd_valid && meta_r[FWD_LAST].i16) begin
       for (int sub_y = 0; sub_y < 2; sub_y++) begin
@@ -462,50 +414,103 @@ module alr_rec
       .o_dcy  (dc_dcy)
   );
 
-  // output stage, where a later run of the same candidate or another decided winner drops a result
-  assign lost = !out_meta_r.final_run && decided_r[out_meta_r.tag][out_meta_r.blk]
-      && (winner_r[out_meta_r.tag][out_meta_r.blk] != out_meta_r.cand);
-  assign superseded = (latest_id_r[out_meta_r.tag][out_meta_r.blk][out_meta_r.cand] != out_meta_r.id)
-      || lost;
-  assign decided = out_meta_r.final_run || decided_r[out_meta_r.tag][out_meta_r.blk];
-  assign writer_ok = !wr_active_r || (wr_count_r == 3'd7);
-  assign out_last = out_meta_r.blk == (out_meta_r.i16 ? 2'd2 : 2'd3);
-  assign nbr_ok = !out_last || !nbr_valid_r;
-  assign can_commit = decided && !superseded && writer_ok && nbr_ok;
-  assign commit = out_valid_r && can_commit;
-  assign out_leave = out_valid_r && (superseded || can_commit);
-  assign adv = !out_valid_r || out_leave;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      out_valid_r <= 1'b0;
-    end else if (adv) begin
-      out_valid_r <= valid_r[STAGES-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (adv && valid_r[STAGES-1]) begin
-      out_meta_r.id        <= meta_r[STAGES-1].id;
-      out_meta_r.final_run <= meta_r[STAGES-1].final_run;
-      out_meta_r.cand      <= meta_r[STAGES-1].cand;
-      out_meta_r.tag       <= meta_r[STAGES-1].tag;
-      out_meta_r.blk       <= meta_r[STAGES-1].blk;
-      out_meta_r.i16       <= meta_r[STAGES-1].i16;
-      out_meta_r.mode      <= meta_r[STAGES-1].mode;
-      out_meta_r.slot      <= meta_r[STAGES-1].slot;
-      out_meta_r.nbr       <= meta_r[STAGES-1].nbr;
-      out_meta_r.dc_level  <= meta_r[STAGES-1].dc_level;
-      out_level_r          <= level_r[STAGES-DEQ_LAST-2];
-      out_recon_r          <= inv_recon;
-    end
-  end
+  // output stage
+  assign out_valid_r = valid_r[STAGES-1];
 
   always_comb begin
-    for (int pos = 0; pos < 8; pos++) begin
-      out_right[pos]  = out_recon_r[pos][7];
-      out_bottom[pos] = out_recon_r[7][pos];
+    out_meta           = '0;
+    out_meta.id        = meta_r[STAGES-1].id;
+    out_meta.final_run = meta_r[STAGES-1].final_run;
+    out_meta.cand      = meta_r[STAGES-1].cand;
+    out_meta.tag       = meta_r[STAGES-1].tag;
+    out_meta.blk       = meta_r[STAGES-1].blk;
+    out_meta.i16       = meta_r[STAGES-1].i16;
+    out_meta.mode      = meta_r[STAGES-1].mode;
+    out_meta.slot      = meta_r[STAGES-1].slot;
+    out_meta.nbr       = meta_r[STAGES-1].nbr;
+  end
+
+  assign out_level = level_r[STAGES-FRONT-1];
+
+  localparam int unsigned ENTRIES = OUT_ENTRIES;
+
+  // entries
+  logic      [ENTRIES-1:0]                                   ent_valid_r;
+  logic      [ENTRIES-1:0]                                   ent_queued_r;
+  out_meta_t [ENTRIES-1:0]                                   ent_meta_r;
+  logic      [ENTRIES-1:0][            7:0][COEF_WORD_W-1:0] ent_words_r;
+  blk_pix_t  [ENTRIES-1:0]                                   ent_recon_r;
+  logic      [ENTRIES-1:0]                                   ent_nonzero_r;
+  logic      [ENTRIES-1:0][    ENTRIES-1:0]                  older_r;
+  logic      [ENTRIES-1:0]                                   ent_drop;
+  logic      [ENTRIES-1:0]                                   ent_ready;
+  logic      [ENTRIES-1:0]                                   ent_pick;
+  logic      [ENTRIES-1:0]                                   ent_free;
+  logic      [ENTRIES-1:0]                                   ent_last;
+  logic      [ENTRIES-1:0]                                   take_onehot;
+  logic      [ENTRY_W-1:0]                                   take_index;
+  logic      [ENTRY_W-1:0]                                   pick_index;
+
+  // incoming result
+  logic                                                      out_lost;
+  logic                                                      out_decided;
+  logic                                                      space;
+  logic                                                      take;
+  logic      [        7:0][COEF_WORD_W-1:0]                  out_words;
+  logic                                                      out_nonzero;
+
+  // commit
+  logic                                                      commit;
+  blk_pix_t                                                  commit_recon;
+  logic                                                      commit_last;
+  pix8_t                                                     commit_right;
+  pix8_t                                                     commit_bottom;
+
+  // writer queue of entry indexes in commit order
+  logic      [ENTRIES-1:0][    ENTRY_W-1:0]                  order_r;
+  logic      [ENTRY_W-1:0]                                   order_head_r;
+  logic      [ENTRY_W-1:0]                                   order_tail_r;
+  logic      [        2:0]                                   wr_count_r;
+  logic                                                      wr_active;
+  logic      [ENTRY_W-1:0]                                   wr_index;
+  logic                                                      wr_finish;
+  logic                                                      wr_written;
+
+  // top-line commit
+  logic                                                      nbr_valid_r;
+  pix8_t     [   TAGS-1:0]                                   low_half_r;
+  pix8_t     [   TAGS-1:0]                                   high_half_r;
+  logic      [   TAGS-1:0][  I8_MODE_W-1:0]                  mode2_r;
+  logic      [   TAGS-1:0][  I8_MODE_W-1:0]                  mode3_r;
+
+  logic                                                      done_valid_r;
+  rec_done_t                                                 done_r;
+
+  function automatic logic [ENTRY_W-1:0] wrap_next(input logic [ENTRY_W-1:0] index);
+    return (32'(index) == ENTRIES - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  // incoming result, dropped once a later run of its block or a decision for another rank exists
+  assign out_lost = !out_meta.final_run && decided_r[out_meta.tag][out_meta.blk]
+      && (winner_r[out_meta.tag][out_meta.blk] != out_meta.cand);
+  assign superseded = (latest_id_r[out_meta.tag][out_meta.blk] != out_meta.id) || out_lost;
+  assign out_decided = out_meta.final_run || decided_r[out_meta.tag][out_meta.blk];
+  assign space = |ent_free;
+  assign take = out_valid_r && !superseded && space;
+  assign out_wait = out_valid_r && !superseded && !(decided && space);
+
+  // an undecided result moves into an entry, so the stage waits on a decision only when all are taken
+  assign decided = out_decided || space;
+
+  always_comb begin
+    take_onehot = '0;
+    take_index  = '0;
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (ent_free[index]) begin
+        take_index = ENTRY_W'(index);
+      end
     end
+    take_onehot[take_index] = take;
   end
 
   // levels in coefficient buffer order
@@ -520,74 +525,164 @@ module alr_rec
         int unsigned raster;
         sub  = 32'(word) / 2;
         scan = 8 * (32'(word) % 2) + 32'(lane);
-        if (out_meta_r.i16) begin
+        if (out_meta.i16) begin
           raster = ZIGZAG4[scan];
           if (scan == 0) begin
-            level = out_meta_r.dc_level[sub];
+            level = meta_r[STAGES-1].dc_level[sub];
           end else begin
-            level = out_level_r[4*(sub/2)+raster/4][4*(sub%2)+raster%4];
+            level = out_level[4*(sub/2)+raster/4][4*(sub%2)+raster%4];
           end
         end else begin
           raster = ZIGZAG8[8*word+lane];
-          level  = out_level_r[raster/8][raster%8];
+          level  = out_level[raster/8][raster%8];
         end
         out_words[word][LEVEL_W*lane+:LEVEL_W] = level;
       end
     end
     for (int y = 0; y < 8; y++) begin
       for (int x = 0; x < 8; x++) begin
-        if ((out_level_r[y][x] != '0) && !(out_meta_r.i16 && (y % 4 == 0) && (x % 4 == 0))) begin
+        if ((out_level[y][x] != '0) && !(out_meta.i16 && (y % 4 == 0) && (x % 4 == 0))) begin
           out_nonzero = 1'b1;
         end
       end
     end
   end
 
-  // coefficient writer
+  // entry state
+  always_comb begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      logic lost;
+      logic held;
+      held = ent_valid_r[index] && !ent_queued_r[index];
+      lost = !ent_meta_r[index].final_run && decided_r[ent_meta_r[index].tag][ent_meta_r[index].blk]
+          && (winner_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].cand);
+      ent_last[index] = ent_meta_r[index].blk == (ent_meta_r[index].i16 ? 2'd2 : 2'd3);
+      ent_drop[index] = held && ((latest_id_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].id) || lost);
+      ent_ready[index] = held && !ent_drop[index]
+          && (ent_meta_r[index].final_run || decided_r[ent_meta_r[index].tag][ent_meta_r[index].blk])
+          && (!ent_last[index] || !nbr_valid_r);
+      ent_free[index] = !ent_valid_r[index] || ent_drop[index]
+          || (wr_finish && (wr_index == ENTRY_W'(index)));
+    end
+  end
+
+  // oldest ready entry commits
+  always_comb begin
+    ent_pick   = '0;
+    pick_index = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      logic older_ready;
+      older_ready = 1'b0;
+      for (int other = 0; other < ENTRIES; other++) begin
+        if ((other != index) && ent_ready[other] && older_r[other][index]) begin
+          older_ready = 1'b1;
+        end
+      end
+      ent_pick[index] = ent_ready[index] && !older_ready;
+      if (ent_pick[index]) begin
+        pick_index = ENTRY_W'(index);
+      end
+    end
+  end
+
+  assign commit       = |ent_ready;
+  assign commit_recon = ent_recon_r[pick_index];
+  assign commit_last  = ent_last[pick_index];
+
+  always_comb begin
+    for (int pos = 0; pos < 8; pos++) begin
+      commit_right[pos]  = commit_recon[pos][7];
+      commit_bottom[pos] = commit_recon[7][pos];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      wr_active_r <= 1'b0;
-      wr_count_r  <= '0;
-    end else if (commit) begin
-      wr_active_r <= 1'b1;
-      wr_count_r  <= '0;
-    end else if (wr_active_r) begin
-      wr_count_r <= wr_count_r + 1'b1;
-      if (wr_count_r == 3'd7) begin
-        wr_active_r <= 1'b0;
+      ent_valid_r  <= '0;
+      ent_queued_r <= '0;
+      older_r      <= '0;
+    end else begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (ent_drop[index] || (wr_finish && (wr_index == ENTRY_W'(index)))) begin
+          ent_valid_r[index] <= 1'b0;
+        end
+        if (ent_pick[index]) begin
+          ent_queued_r[index] <= 1'b1;
+        end
+        if (take_onehot[index]) begin
+          ent_valid_r[index]  <= 1'b1;
+          ent_queued_r[index] <= 1'b0;
+          for (int other = 0; other < ENTRIES; other++) begin
+            older_r[index][other] <= 1'b0;
+            older_r[other][index] <= (other != index) && ent_valid_r[other] && !ent_free[other];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (take_onehot[index]) begin
+        ent_meta_r[index]    <= out_meta;
+        ent_words_r[index]   <= out_words;
+        ent_recon_r[index]   <= inv_recon;
+        ent_nonzero_r[index] <= out_nonzero;
+      end
+    end
+  end
+
+  // coefficient writer
+  assign wr_active  = order_count_r != '0;
+  assign wr_index   = order_r[order_head_r];
+  assign wr_finish  = wr_active && (wr_count_r == 3'd7);
+  assign wr_written = wr_finish && ent_last[wr_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      order_head_r  <= '0;
+      order_tail_r  <= '0;
+      order_count_r <= '0;
+      wr_count_r    <= '0;
+    end else begin
+      if (commit) begin
+        order_tail_r <= wrap_next(order_tail_r);
+      end
+      if (wr_finish) begin
+        order_head_r <= wrap_next(order_head_r);
+      end
+      order_count_r <= order_count_r + (ENTRY_W + 1)'(commit) - (ENTRY_W + 1)'(wr_finish);
+      if (wr_active) begin
+        wr_count_r <= wr_count_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      wr_words_r <= out_words;
-      wr_recon_r <= out_recon_r;
-      wr_slot_r  <= out_meta_r.slot;
-      wr_blk_r   <= out_meta_r.blk;
-      wr_tag_r   <= out_meta_r.tag;
-      wr_last_r  <= out_last;
+      order_r[order_tail_r] <= pick_index;
     end
   end
 
-  assign o_coef_wr_valid = wr_active_r;
-  assign o_coef_wr_slot = wr_slot_r;
-  assign o_coef_wr_word = {wr_blk_r, wr_count_r};
-  assign o_coef_wr_data = wr_words_r[wr_count_r];
+  assign o_coef_wr_valid = wr_active;
+  assign o_coef_wr_slot = ent_meta_r[wr_index].slot;
+  assign o_coef_wr_word = {ent_meta_r[wr_index].blk, wr_count_r};
+  assign o_coef_wr_data = ent_words_r[wr_index][wr_count_r];
 
   // reconstruction rows leave beside the words, so they precede the written report
-  assign o_recon_wr_valid = wr_active_r;
-  assign o_recon_wr_slot = wr_slot_r;
-  assign o_recon_wr_row = {wr_blk_r[1], wr_count_r};
-  assign o_recon_wr_mask  = wr_blk_r[0] ? {{(LINE_BYTES / 2) {1'b1}}, {(LINE_BYTES / 2) {1'b0}}}
-                                         : {{(LINE_BYTES / 2) {1'b0}}, {(LINE_BYTES / 2) {1'b1}}};
-  assign o_recon_wr_data = {wr_recon_r[wr_count_r], wr_recon_r[wr_count_r]};
+  assign o_recon_wr_valid = wr_active;
+  assign o_recon_wr_slot = ent_meta_r[wr_index].slot;
+  assign o_recon_wr_row = {ent_meta_r[wr_index].blk[1], wr_count_r};
+  assign o_recon_wr_mask = ent_meta_r[wr_index].blk[0]
+      ? {{(LINE_BYTES / 2) {1'b1}}, {(LINE_BYTES / 2) {1'b0}}}
+      : {{(LINE_BYTES / 2) {1'b0}}, {(LINE_BYTES / 2) {1'b1}}};
+  assign o_recon_wr_data = {ent_recon_r[wr_index][wr_count_r], ent_recon_r[wr_index][wr_count_r]};
 
   // top-line commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       nbr_valid_r <= 1'b0;
-    end else if (commit && out_last) begin
+    end else if (commit && commit_last) begin
       nbr_valid_r <= 1'b1;
     end else if (i_nbr_wr_ready) begin
       nbr_valid_r <= 1'b0;
@@ -595,60 +690,68 @@ module alr_rec
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit && (out_meta_r.blk == 2'd2)) begin
-      low_half_r[out_meta_r.tag] <= out_bottom;
-      mode2_r[out_meta_r.tag]    <= out_meta_r.mode;
+    if (commit && (ent_meta_r[pick_index].blk == 2'd2)) begin
+      low_half_r[ent_meta_r[pick_index].tag] <= commit_bottom;
+      mode2_r[ent_meta_r[pick_index].tag]    <= ent_meta_r[pick_index].mode;
     end
-    if (commit && (out_meta_r.blk == 2'd3)) begin
-      high_half_r[out_meta_r.tag] <= out_bottom;
-      mode3_r[out_meta_r.tag]     <= out_meta_r.mode;
+    if (commit && (ent_meta_r[pick_index].blk == 2'd3)) begin
+      high_half_r[ent_meta_r[pick_index].tag] <= commit_bottom;
+      mode3_r[ent_meta_r[pick_index].tag]     <= ent_meta_r[pick_index].mode;
     end
-    if (commit && out_last) begin
-      o_nbr_wr_req         <= out_meta_r.nbr;
-      o_nbr_wr_syntax.i8x8 <= !out_meta_r.i16;
-      if (out_meta_r.i16) begin
-        o_nbr_wr_data         <= {high_half_r[out_meta_r.tag], out_bottom};
-        o_nbr_wr_syntax.mode2 <= out_meta_r.mode;
-        o_nbr_wr_syntax.mode3 <= mode3_r[out_meta_r.tag];
+    if (commit && commit_last) begin
+      o_nbr_wr_req         <= ent_meta_r[pick_index].nbr;
+      o_nbr_wr_syntax.i8x8 <= !ent_meta_r[pick_index].i16;
+      if (ent_meta_r[pick_index].i16) begin
+        o_nbr_wr_data         <= {high_half_r[ent_meta_r[pick_index].tag], commit_bottom};
+        o_nbr_wr_syntax.mode2 <= ent_meta_r[pick_index].mode;
+        o_nbr_wr_syntax.mode3 <= mode3_r[ent_meta_r[pick_index].tag];
       end else begin
-        o_nbr_wr_data         <= {out_bottom, low_half_r[out_meta_r.tag]};
-        o_nbr_wr_syntax.mode2 <= mode2_r[out_meta_r.tag];
-        o_nbr_wr_syntax.mode3 <= out_meta_r.mode;
+        o_nbr_wr_data         <= {commit_bottom, low_half_r[ent_meta_r[pick_index].tag]};
+        o_nbr_wr_syntax.mode2 <= mode2_r[ent_meta_r[pick_index].tag];
+        o_nbr_wr_syntax.mode3 <= ent_meta_r[pick_index].mode;
       end
     end
   end
 
   assign o_nbr_wr_valid = nbr_valid_r;
 
-  // commit and write reports
+  // commit and written reports
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= commit || (wr_active_r && (wr_count_r == 3'd7) && wr_last_r);
+      done_valid_r <= commit || wr_written;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit || (wr_active_r && (wr_count_r == 3'd7) && wr_last_r)) begin
+    if (commit || wr_written) begin
       done_r.commit      <= commit;
-      done_r.tag         <= out_meta_r.tag;
-      done_r.blk         <= out_meta_r.blk;
-      done_r.nonzero     <= out_nonzero;
-      done_r.right       <= out_right;
-      done_r.bottom      <= out_bottom;
-      done_r.written     <= wr_active_r && (wr_count_r == 3'd7) && wr_last_r;
-      done_r.written_tag <= wr_tag_r;
+      done_r.tag         <= ent_meta_r[pick_index].tag;
+      done_r.blk         <= ent_meta_r[pick_index].blk;
+      done_r.nonzero     <= ent_nonzero_r[pick_index];
+      done_r.right       <= commit_right;
+      done_r.bottom      <= commit_bottom;
+      done_r.written     <= wr_written;
+      done_r.written_tag <= ent_meta_r[wr_index].tag;
     end
   end
 
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
 
-  // activity
-  assign o_idle = (valid_r == '0) && !out_valid_r && !wr_active_r && !nbr_valid_r
-      && (i16_state_r == I16_IDLE) && !dc_start_r && !done_valid_r;
-  assign o_busy = i_blk_valid || !o_idle;
+  // a held entry needs the clock only once its decision or a later run has arrived
+  assign out_idle = (ent_valid_r == '0) && !nbr_valid_r && !done_valid_r;
+  assign out_active = wr_active || done_valid_r || take || (|ent_ready) || (|ent_drop)
+      || (nbr_valid_r && i_nbr_wr_ready);
+
+
+  assign adv = !out_wait;
+
+  // activity, where a result held for its decision keeps the clock off until the decision arrives
+  assign o_idle = (valid_r == '0) && out_idle && (i16_state_r == I16_IDLE) && !dc_start_r;
+  assign o_busy = i_blk_valid || (valid_r != '0) || (i16_state_r != I16_IDLE) || dc_start_r
+      || out_active;
 
 `ifndef SYNTHESIS
   a_blk_stable :
@@ -657,13 +760,6 @@ module alr_rec
       i_blk
   ))
   else $error("block offer changed while stalled");
-
-  a_nbr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_nbr_wr_valid && !i_nbr_wr_ready |=> o_nbr_wr_valid && $stable(
-      o_nbr_wr_req
-  ))
-  else $error("top-line commit changed while stalled");
 
   a_i16_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -686,43 +782,57 @@ module alr_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_valid == valid_r[STAGES-1])
   else $error("inverse transform valid out of step");
 
+  a_second_pass_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_pre_i16 |-> !(valid_r[QUANT_LAST-1] && !meta_r[QUANT_LAST-1].i16))
+  else $error("a block met the second-pass constants of the dequantizer");
+
+  a_nbr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_nbr_wr_valid && !i_nbr_wr_ready |=> o_nbr_wr_valid && $stable(
+      o_nbr_wr_req
+  ))
+  else $error("top-line commit changed while stalled");
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count_r) <= ENTRIES)
+  else $error("writer queue past its entries");
+
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (latest_id_r[out_meta_r.tag][out_meta_r.blk][out_meta_r.cand] == out_meta_r.id)
-        && decided && !lost)
-  else $error("commit of a superseded or undecided candidate");
+    commit |-> (latest_id_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk] == ent_meta_r[pick_index].id)
+        && (ent_meta_r[pick_index].final_run || (decided_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]
+        && (winner_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk] == ent_meta_r[pick_index].cand))))
+  else $error("commit of a superseded or undecided run");
+
+  a_pick_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ent_pick))
+  else $error("two entries committed at once");
 
   // blocks of each tag whose reconstruction rows are complete
   logic [TAGS-1:0][3:0] recon_blocks_r;
-  logic                 block_written;
-  logic                 mb_written;
-
-  assign block_written = wr_active_r && (wr_count_r == 3'd7);
-  assign mb_written    = block_written && wr_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       recon_blocks_r <= '0;
-    end else if (mb_written) begin
-      recon_blocks_r[wr_tag_r] <= '0;
-    end else if (block_written) begin
-      recon_blocks_r[wr_tag_r][wr_blk_r] <= 1'b1;
+    end else if (wr_written) begin
+      recon_blocks_r[ent_meta_r[wr_index].tag] <= '0;
+    end else if (wr_finish) begin
+      recon_blocks_r[ent_meta_r[wr_index].tag][ent_meta_r[wr_index].blk] <= 1'b1;
     end
   end
 
   a_recon_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    block_written |-> !recon_blocks_r[wr_tag_r][wr_blk_r])
-  else $error("reconstruction of block %0d of tag %0d written twice", wr_blk_r, wr_tag_r);
+    wr_finish |-> !recon_blocks_r[ent_meta_r[wr_index].tag][ent_meta_r[wr_index].blk])
+  else $error("reconstruction of a block written twice");
 
   a_recon_before_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    mb_written |-> ((recon_blocks_r[wr_tag_r] | (4'b1 << wr_blk_r)) == 4'hf))
-  else $error("tag %0d reported written before all its reconstruction rows", wr_tag_r);
+    wr_written |-> ((recon_blocks_r[ent_meta_r[wr_index].tag]
+        | (4'b1 << ent_meta_r[wr_index].blk)) == 4'hf))
+  else $error("written report before all reconstruction rows of its macroblock");
 
-  a_writer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> writer_ok)
-  else $error("commit while the coefficient writer was busy");
 `endif
 
 endmodule

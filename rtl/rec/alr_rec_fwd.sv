@@ -3,42 +3,29 @@ module alr_rec_fwd
   import alr_loop_pkg::*;
   import alr_rec_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_flush,
-    input  logic                            i_adv,
-    input  logic                            i_valid,
-    input  logic                            i_small,
-    input  blk_pix_t                        i_src,
-    input  blk_pix_t                        i_pred,
-    output logic                            o_valid,
-    output blk_coef_t                       o_coef,
-    output logic      [7:0][7:0][MAG_W-1:0] o_mag,
-    output logic      [7:0][7:0]            o_neg
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_flush,
+    input  logic      i_adv,
+    input  logic      i_valid,
+    input  logic      i_small,
+    input  blk_pix_t  i_src,
+    input  blk_pix_t  i_pred,
+    output logic      o_valid,
+    output blk_coef_t o_coef
 );
 
-  localparam int unsigned STAGES = 5;
-  localparam int unsigned ST_W = 11;
-  localparam int unsigned A_W = 13;
-  localparam int unsigned ROW_W = 14;
-  localparam int unsigned COL_A_W = 16;
+  localparam int unsigned STAGES = 2;
+  localparam int unsigned ROW_W = 13;
 
   typedef int vec_t[8];
 
-  logic        [ STAGES-1:0] valid_r;
-  logic        [ STAGES-2:0] small_r;
+  logic        [STAGES-1:0] valid_r;
+  logic                     small_r;
+  logic signed [ ROW_W-1:0] row_a_r [8] [8];
 
-  logic signed [   ST_W-1:0] row_st_r[8] [8];
-  logic signed [    A_W-1:0] row_a_r [8] [8];
-  logic signed [  ROW_W-1:0] col_st_r[8] [8];
-  logic signed [COL_A_W-1:0] col_a_r [8] [8];
-
-  vec_t                      row_st  [8];
-  vec_t                      row_a   [8];
-  vec_t                      row_out [8];
-  vec_t                      col_st  [8];
-  vec_t                      col_a   [8];
-  vec_t                      col_out [8];
+  vec_t                     row_a   [8];
+  vec_t                     col_out [8];
 
   // butterfly levels, each vector is one row or one column
   function automatic vec_t st8(input vec_t d);
@@ -99,57 +86,44 @@ module alr_rec_fwd
     return o;
   endfunction
 
-  // row pass
+  function automatic vec_t fwd_first(input vec_t d, input logic four);
+    return four ? st4x2(d) : a8(st8(d));
+  endfunction
+
+  function automatic vec_t fwd_last(input vec_t a, input logic four);
+    return four ? out4x2(a) : out8(a);
+  endfunction
+
+  // residual and the first two levels of every row
   always_comb begin
     for (int y = 0; y < 8; y++) begin
       vec_t residual;
       for (int x = 0; x < 8; x++) begin
         residual[x] = int'(i_src[y][x]) - int'(i_pred[y][x]);
       end
-      row_st[y] = i_small ? st4x2(residual) : st8(residual);
+      row_a[y] = fwd_first(residual, i_small);
     end
-    for (int y = 0; y < 8; y++) begin
-      vec_t held;
-      for (int x = 0; x < 8; x++) begin
-        held[x] = int'(row_st_r[y][x]);
-      end
-      row_a[y] = small_r[0] ? held : a8(held);
-    end
+  end
+
+  // row outputs and the whole column transform
+  always_comb begin
+    vec_t row_out[8];
     for (int y = 0; y < 8; y++) begin
       vec_t held;
       for (int x = 0; x < 8; x++) begin
         held[x] = int'(row_a_r[y][x]);
       end
-      row_out[y] = small_r[1] ? out4x2(held) : out8(held);
+      row_out[y] = fwd_last(held, small_r);
     end
-  end
-
-  // column pass
-  always_comb begin
     for (int x = 0; x < 8; x++) begin
       vec_t column;
       for (int y = 0; y < 8; y++) begin
         column[y] = row_out[y][x];
       end
-      col_st[x] = small_r[1] ? st4x2(column) : st8(column);
-    end
-    for (int x = 0; x < 8; x++) begin
-      vec_t held;
-      for (int y = 0; y < 8; y++) begin
-        held[y] = int'(col_st_r[x][y]);
-      end
-      col_a[x] = small_r[2] ? held : a8(held);
-    end
-    for (int x = 0; x < 8; x++) begin
-      vec_t held;
-      for (int y = 0; y < 8; y++) begin
-        held[y] = int'(col_a_r[x][y]);
-      end
-      col_out[x] = small_r[3] ? out4x2(held) : out8(held);
+      col_out[x] = fwd_last(fwd_first(column, small_r), small_r);
     end
   end
 
-  // stage valids
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       valid_r <= '0;
@@ -160,43 +134,17 @@ module alr_rec_fwd
 
   always_ff @(posedge i_clk) begin
     if (i_adv && i_valid) begin
-      small_r[0] <= i_small;
+      small_r <= i_small;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
-          row_st_r[y][x] <= ST_W'(row_st[y][x]);
+          row_a_r[y][x] <= ROW_W'(row_a[y][x]);
         end
       end
     end
     if (i_adv && valid_r[0]) begin
-      small_r[1] <= small_r[0];
-      for (int y = 0; y < 8; y++) begin
-        for (int x = 0; x < 8; x++) begin
-          row_a_r[y][x] <= A_W'(row_a[y][x]);
-        end
-      end
-    end
-    if (i_adv && valid_r[1]) begin
-      small_r[2] <= small_r[1];
-      for (int x = 0; x < 8; x++) begin
-        for (int y = 0; y < 8; y++) begin
-          col_st_r[x][y] <= ROW_W'(col_st[x][y]);
-        end
-      end
-    end
-    if (i_adv && valid_r[2]) begin
-      small_r[3] <= small_r[2];
-      for (int x = 0; x < 8; x++) begin
-        for (int y = 0; y < 8; y++) begin
-          col_a_r[x][y] <= COL_A_W'(col_a[x][y]);
-        end
-      end
-    end
-    if (i_adv && valid_r[3]) begin
       for (int x = 0; x < 8; x++) begin
         for (int y = 0; y < 8; y++) begin
           o_coef[y][x] <= COEF_W'(col_out[x][y]);
-          o_neg[y][x]  <= (col_out[x][y] < 0);
-          o_mag[y][x]  <= MAG_W'((col_out[x][y] < 0) ? -col_out[x][y] : col_out[x][y]);
         end
       end
     end

@@ -17,22 +17,18 @@ module alr_rec_inv
     output blk_pix_t                       o_recon
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 2;
 
   typedef int vec_t[8];
 
   logic        [STAGES-1:0] valid_r;
-  logic        [STAGES-3:0] small_r;
-  blk_pix_t                 pred_r   [STAGES-1];
-  logic signed [ INV_W-1:0] row_a_r  [       8] [8];
-  logic signed [ INV_W-1:0] row_out_r[       8] [8];
-  logic signed [ INV_W-1:0] col_a_r  [       8] [8];
-  logic signed [ INV_W-1:0] col_out_r[       8] [8];
+  logic                     small_r;
+  blk_pix_t                 pred_r   [STAGES];
+  logic signed [ INV_W-1:0] row_out_r[     8] [8];
+  logic signed [ INV_W-1:0] col_out_r[     8] [8];
 
-  vec_t                     row_a    [       8];
-  vec_t                     row_out  [       8];
-  vec_t                     col_a    [       8];
-  vec_t                     col_out  [       8];
+  vec_t                     row_out  [     8];
+  vec_t                     col_out  [     8];
 
   // first level, with the four-operand odd sums
   function automatic vec_t a8(input vec_t d);
@@ -92,7 +88,11 @@ module alr_rec_inv
     return o;
   endfunction
 
-  // rows, then columns
+  function automatic vec_t inv_line(input vec_t d, input logic four);
+    return four ? out4x2(a4x2(d)) : out8(a8(d));
+  endfunction
+
+  // rows, then columns, one pass per stage
   always_comb begin
     for (int y = 0; y < 8; y++) begin
       vec_t coef;
@@ -102,28 +102,14 @@ module alr_rec_inv
           coef[x] = int'($signed(i_dc[y/4][x/4]));
         end
       end
-      row_a[y] = i_small ? a4x2(coef) : a8(coef);
-    end
-    for (int y = 0; y < 8; y++) begin
-      vec_t held;
-      for (int x = 0; x < 8; x++) begin
-        held[x] = int'(row_a_r[y][x]);
-      end
-      row_out[y] = small_r[0] ? out4x2(held) : out8(held);
+      row_out[y] = inv_line(coef, i_small);
     end
     for (int x = 0; x < 8; x++) begin
       vec_t column;
       for (int y = 0; y < 8; y++) begin
         column[y] = int'(row_out_r[y][x]);
       end
-      col_a[x] = small_r[1] ? a4x2(column) : a8(column);
-    end
-    for (int x = 0; x < 8; x++) begin
-      vec_t held;
-      for (int y = 0; y < 8; y++) begin
-        held[y] = int'(col_a_r[x][y]);
-      end
-      col_out[x] = small_r[2] ? out4x2(held) : out8(held);
+      col_out[x] = inv_line(column, small_r);
     end
   end
 
@@ -137,49 +123,31 @@ module alr_rec_inv
 
   always_ff @(posedge i_clk) begin
     if (i_adv && i_valid) begin
-      small_r[0] <= i_small;
-      pred_r[0]  <= i_pred;
-      for (int y = 0; y < 8; y++) begin
-        for (int x = 0; x < 8; x++) begin
-          row_a_r[y][x] <= INV_W'(row_a[y][x]);
-        end
-      end
-    end
-    if (i_adv && valid_r[0]) begin
-      small_r[1] <= small_r[0];
-      pred_r[1]  <= pred_r[0];
+      small_r   <= i_small;
+      pred_r[0] <= i_pred;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
           row_out_r[y][x] <= INV_W'(row_out[y][x]);
         end
       end
     end
-    if (i_adv && valid_r[1]) begin
-      small_r[2] <= small_r[1];
-      pred_r[2]  <= pred_r[1];
-      for (int x = 0; x < 8; x++) begin
-        for (int y = 0; y < 8; y++) begin
-          col_a_r[x][y] <= INV_W'(col_a[x][y]);
-        end
-      end
-    end
-    if (i_adv && valid_r[2]) begin
-      pred_r[3] <= pred_r[2];
+    if (i_adv && valid_r[0]) begin
+      pred_r[1] <= pred_r[0];
       for (int x = 0; x < 8; x++) begin
         for (int y = 0; y < 8; y++) begin
           col_out_r[x][y] <= INV_W'(col_out[x][y]);
         end
       end
     end
+  end
 
-    // add prediction and clip
-    if (i_adv && valid_r[3]) begin
-      for (int y = 0; y < 8; y++) begin
-        for (int x = 0; x < 8; x++) begin
-          int sample;
-          sample = int'(pred_r[3][y][x]) + ((int'(col_out_r[x][y]) + 32) >>> 6);
-          o_recon[y][x] <= (sample < 0) ? 8'd0 : ((sample > 255) ? 8'd255 : PIX_W'(sample));
-        end
+  // add prediction and clip, read by the output stage
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      for (int x = 0; x < 8; x++) begin
+        int sample;
+        sample        = int'(pred_r[1][y][x]) + ((int'(col_out_r[x][y]) + 32) >>> 6);
+        o_recon[y][x] = (sample < 0) ? 8'd0 : ((sample > 255) ? 8'd255 : PIX_W'(sample));
       end
     end
   end

@@ -109,6 +109,22 @@ package alr_rec_pkg;
     return 5;
   endfunction
 
+  // results that have left the pipeline and wait for their decision or the coefficient writer
+  localparam int unsigned OUT_ENTRIES = 6;
+  localparam int unsigned ENTRY_W = $clog2(OUT_ENTRIES);
+
+  typedef struct packed {
+    logic [RUN_ID_W-1:0]            id;
+    logic                           final_run;
+    logic [1:0]                     cand;
+    logic [alr_loop_pkg::TAG_W-1:0] tag;
+    logic [1:0]                     blk;
+    logic                           i16;
+    logic [I8_MODE_W-1:0]           mode;
+    logic [COEF_SLOT_W-1:0]         slot;
+    nbr_wr_req_t                    nbr;
+  } out_meta_t;
+
   // second-pass order of the Intra 16x16 quadrants, the right column first
   localparam logic [1:0] QUAD_ORDER[4] = '{2'd1, 2'd3, 2'd0, 2'd2};
 

@@ -3,45 +3,38 @@ module alr_rec_quant
   import alr_loop_pkg::*;
   import alr_rec_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_flush,
-    input  logic                            i_adv,
-    input  logic                            i_valid,
-    input  logic                            i_small,
-    input  logic                            i_zero,
-    input  qp_split_t                       i_split,
-    input  logic      [7:0][7:0][MAG_W-1:0] i_mag,
-    input  logic      [7:0][7:0]            i_neg,
-    output logic                            o_valid,
-    output logic      [7:0][7:0][MAG_W-1:0] o_mag,
-    output logic      [7:0][7:0]            o_neg
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_flush,
+    input  logic      i_adv,
+    input  logic      i_pre_valid,
+    input  logic      i_pre_small,
+    input  qp_split_t i_pre_split,
+    input  logic      i_valid,
+    input  logic      i_zero,
+    input  blk_coef_t i_coef,
+    output logic      o_valid,
+    output blk_coef_t o_level
 );
 
-  localparam int unsigned PROD_W = 30;
+  localparam int unsigned PROD_W = 31;
   localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned OFFSET_W = 24;
 
-  logic [        1:0]       valid_r;
-  logic [ PROD_W-1:0]       prod_r   [8][8];
-  logic [        7:0][ 7:0] neg_r;
-  logic [SHIFT_W-1:0]       shift_r;
-  logic                     zero_r;
-  logic [       22:0]       offset_r;
-  logic [SHIFT_W-1:0]       shift;
-  logic [        5:0][14:0] mf8;
-  logic [        2:0][14:0] mf4;
-
-  // multipliers of this qp
-  assign shift = i_small ? SHIFT_W'(15 + 32'(i_split.per)) : SHIFT_W'(16 + 32'(i_split.per));
-
-  always_comb begin
-    for (int cls = 0; cls < 6; cls++) begin
-      mf8[cls] = MF8_TABLE[i_split.rem][cls];
-    end
-    for (int cls = 0; cls < 3; cls++) begin
-      mf4[cls] = MF4_TABLE[i_split.rem][cls];
-    end
-  end
+  logic        [         1:0]       valid_r;
+  logic                             small_r;
+  logic        [         5:0][14:0] mf8_r;
+  logic        [         2:0][14:0] mf4_r;
+  logic        [ SHIFT_W-1:0]       shift_r;
+  logic        [OFFSET_W-1:0]       up_r;
+  logic        [OFFSET_W-1:0]       down_r;
+  logic signed [  PROD_W-1:0]       prod_r     [8][8];
+  logic        [ SHIFT_W-1:0]       shift_q_r;
+  logic        [OFFSET_W-1:0]       up_q_r;
+  logic        [OFFSET_W-1:0]       down_q_r;
+  logic                             zero_r;
+  logic        [ SHIFT_W-1:0]       pre_shift;
+  logic        [OFFSET_W-1:0]       pre_offset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -51,29 +44,52 @@ module alr_rec_quant
     end
   end
 
+  // constants of the next block, loaded one stage ahead so the multiply sees registers only
+  assign pre_shift  = SHIFT_W'((i_pre_small ? 15 : 16) + 32'(i_pre_split.per));
+  assign pre_offset = OFFSET_W'(THIRD_TABLE[32'(pre_shift)-Q_MIN]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_adv && i_pre_valid) begin
+      small_r <= i_pre_small;
+      shift_r <= pre_shift;
+      up_r    <= pre_offset;
+      down_r  <= OFFSET_W'((32'd1 << pre_shift) - 32'd1) - pre_offset;
+      for (int cls = 0; cls < 6; cls++) begin
+        mf8_r[cls] <= MF8_TABLE[i_pre_split.rem][cls];
+      end
+      for (int cls = 0; cls < 3; cls++) begin
+        mf4_r[cls] <= MF4_TABLE[i_pre_split.rem][cls];
+      end
+    end
+  end
+
   // scale
   always_ff @(posedge i_clk) begin
     if (i_adv && i_valid) begin
-      shift_r  <= shift;
-      zero_r   <= i_zero;
-      offset_r <= THIRD_TABLE[32'(shift)-Q_MIN];
-      neg_r    <= i_neg;
+      shift_q_r <= shift_r;
+      up_q_r    <= up_r;
+      down_q_r  <= down_r;
+      zero_r    <= i_zero;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
-          prod_r[y][x] <= PROD_W'(i_mag[y][x]) *
-              PROD_W'(i_small ? mf4[class4(y%4, x%4)] : mf8[class8(y, x)]);
+          logic [14:0] mf;
+          mf = small_r ? mf4_r[class4(y%4, x%4)] : mf8_r[class8(y, x)];
+          prod_r[y][x] <= PROD_W'(i_coef[y][x]) * $signed({1'b0, mf});
         end
       end
     end
   end
 
-  // round and shift
+  // A negative product takes 2^q - 1 - f before the arithmetic shift, which rounds its magnitude
+  // exactly like that of a positive one and so avoids a negation after the shift.
   always_ff @(posedge i_clk) begin
     if (i_adv && valid_r[0]) begin
-      o_neg <= neg_r;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
-          o_mag[y][x] <= zero_r ? '0 : MAG_W'((prod_r[y][x] + PROD_W'(offset_r)) >> shift_r);
+          logic signed [PROD_W-1:0] biased;
+          biased = prod_r[y][x] +
+              $signed({{(PROD_W - OFFSET_W) {1'b0}}, prod_r[y][x][PROD_W-1] ? down_q_r : up_q_r});
+          o_level[y][x] <= zero_r ? '0 : COEF_W'(biased >>> shift_q_r);
         end
       end
     end

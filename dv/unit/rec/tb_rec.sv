@@ -4,6 +4,7 @@ module tb_rec;
   import alr_rec_pkg::*;
 
   localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned LAST_STAGE = 6;
 
   typedef struct {
     bit       commit_op;
@@ -90,6 +91,12 @@ module tb_rec;
   longint                        cycle;
   longint                        busy_cycles;
   longint                        last_progress;
+  time                           accepted_at;
+  bit                            recon_pending;
+  bit                            paced;
+  int                            paced_waits;
+  int                            latency_checked;
+  int                            recon_id;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -284,6 +291,7 @@ module tb_rec;
       @(posedge clk);
       if (blk_ready) break;
     end
+    accepted_at = $time;
     if (!op.commit_op) begin
       expect_recon[run_count%(2**RUN_ID_W)]       = op.recon;
       expect_recon_valid[run_count%(2**RUN_ID_W)] = 1'b1;
@@ -311,22 +319,25 @@ module tb_rec;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (busy) busy_cycles <= busy_cycles + 1;
+    if (!rst_n || flush) recon_pending = 1'b0;
     if (rst_n && !flush) begin
-      if (dut.adv && dut.valid_r[13]) begin
-        int id;
-        id = int'(dut.meta_r[13].id);
-        if (!expect_recon_valid[id]) begin
-          $error("reconstruction of unknown run %0d", id);
+      // a run's reconstruction is checked in its first cycle in the output stage
+      if (recon_pending) begin
+        if (!expect_recon_valid[recon_id]) begin
+          $error("reconstruction of unknown run %0d", recon_id);
           errors++;
-        end else if (dut.inv_recon !== expect_recon[id]) begin
+        end else if (dut.inv_recon !== expect_recon[recon_id]) begin
           for (int y = 0; y < 8; y++) begin
-            $display("  row %0d dut %h expected %h", y, dut.inv_recon[y], expect_recon[id][y]);
+            $display("  row %0d dut %h expected %h", y, dut.inv_recon[y],
+                     expect_recon[recon_id][y]);
           end
-          $error("run %0d reconstruction mismatch", id);
+          $error("run %0d reconstruction mismatch", recon_id);
           errors++;
         end
         runs_checked++;
       end
+      recon_pending = dut.adv && dut.valid_r[LAST_STAGE-1];
+      recon_id      = int'(dut.meta_r[LAST_STAGE-1].id);
       if (coef_wr_valid) begin
         word_t entry;
         if (expect_word.size() == 0) begin
@@ -407,31 +418,151 @@ module tb_rec;
         end
       end
       if (blk_valid && !blk_ready) stall_cycles++;
+      if (paced && dut.out_wait) paced_waits++;
       if (cycle - last_progress > WATCHDOG) $fatal(1, "watchdog: no coefficient write");
     end
   end
 
   // top-line back-pressure
   always @(negedge clk) begin
-    nbr_wr_ready <= ($urandom_range(99, 0) < 70);
+    nbr_wr_ready <= paced || ($urandom_range(99, 0) < 70);
   end
+
+  // cycles from the acceptance of a run to its commit report, decision present and writer free
+  localparam int unsigned REC_LATENCY = 9;
+
+  task automatic wait_commit(time since);
+    int guard = 0;
+    forever begin
+      @(posedge clk);
+      if (done_valid && done.commit) break;
+      guard++;
+      if (guard > WATCHDOG) $fatal(1, "commit report timed out");
+    end
+    if (($time - since) / 2 != REC_LATENCY) begin
+      $error("commit report %0d cycles after its run, expected %0d", ($time - since) / 2,
+             REC_LATENCY);
+      errors++;
+    end
+    latency_checked++;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_reports(int count);
+    int seen = 0;
+    while (seen < count) begin
+      @(posedge clk);
+      if (done_valid && done.commit) seen++;
+    end
+    @(negedge clk);
+  endtask
+
+  // Blocks arrive at most one every eight cycles and Intra 16x16 macroblocks follow each other
+  // as in the loop, so an Intra 16x16 macroblock leaves four blocks of words queued. Every Intra 8x8 block must report its commit exactly
+  // REC_LATENCY cycles after its last run, and the output stage must never wait.
+  task automatic paced_phase();
+    paced = 1'b1;
+    for (int index = 0; index < 104; index++) begin
+      mb_t mb;
+      time last_run;
+      mb = mbs[index];
+      expect_mb(mb);
+      last_run = 0;
+      for (int op = 0; op < mb.ops.size(); op++) begin
+        send(mb, mb.ops[op]);
+        if (mb.i16) begin
+          // the next macroblock starts once quadrant 3 is reported, after four cycles of setup
+          if (op == mb.ops.size() - 1) begin
+            wait_reports(2);
+            repeat (4) @(negedge clk);
+          end
+          continue;
+        end
+        if (!mb.ops[op].commit_op) last_run = accepted_at;
+        if (mb.ops[op].final_run) begin
+          wait_commit(accepted_at);
+          repeat (7) @(negedge clk);
+        end else if (mb.ops[op].commit_op) begin
+          wait_commit(last_run);
+          repeat (7) @(negedge clk);
+        end
+      end
+    end
+    wait_drained();
+    paced = 1'b0;
+  endtask
+
+  function automatic int held_results();
+    return $countones(dut.ent_valid_r & ~dut.ent_queued_r);
+  endfunction
+
+  // A later run of a block arrives while the result of an earlier one waits for its decision.
+  // A flush during the restart must leave the unit idle with nothing to write, and the same
+  // restart run to the end must commit only the winner.
+  task automatic restart_phase();
+    int index;
+    index = 0;
+    while (mbs[index].i16 || mbs[index].addr % 2 == 0 || mbs[index].ops.size() < 3
+           || mbs[index].ops[1].blk != 0 || mbs[index].ops[0].final_run) begin
+      index++;
+    end
+    for (int abort = 1; abort >= 0; abort--) begin
+      mb_t mb;
+      mb = mbs[index];
+      if (!abort) expect_mb(mb);
+      for (int op = 0; op < mb.ops.size(); op++) begin
+        if (op == 1 && held_results() != 1) begin
+          $error("the first run is not held for its decision before the restart");
+          errors++;
+        end
+        send(mb, mb.ops[op]);
+        if (op == 0) repeat (REC_LATENCY + 2) @(negedge clk);
+        if (op == 1) begin
+          // the superseded result leaves in the cycle after the later run is accepted
+          @(negedge clk);
+          if (held_results() != 0) begin
+            $error("a superseded result is still held after the restart");
+            errors++;
+          end
+        end
+        if (abort && op == 1) begin
+          repeat (2) @(negedge clk);
+          flush = 1'b1;
+          @(negedge clk);
+          flush = 1'b0;
+          if (!idle) begin
+            $error("unit not idle after a flush during a restart");
+            errors++;
+          end
+          clear_expectations();
+          break;
+        end
+      end
+      repeat (REC_LATENCY + 20) @(negedge clk);
+    end
+    wait_drained();
+    $display("restart of macroblock %0d flushed, then run to its commit", index);
+  endtask
 
   initial begin
     int  seed;
     int  abort_at[2];
     mb_t mb;
-    seed          = $urandom(7);
-    cycle         = 0;
-    busy_cycles   = 0;
-    last_progress = 0;
-    errors        = 0;
-    commits_seen  = 0;
-    runs_checked  = 0;
-    words_seen    = 0;
-    rows_seen     = 0;
-    stall_cycles  = 0;
-    rst_n         = 1'b0;
-    flush         = 1'b0;
+    seed            = $urandom(7);
+    cycle           = 0;
+    busy_cycles     = 0;
+    last_progress   = 0;
+    errors          = 0;
+    commits_seen    = 0;
+    runs_checked    = 0;
+    words_seen      = 0;
+    rows_seen       = 0;
+    stall_cycles    = 0;
+    paced           = 1'b0;
+    paced_waits     = 0;
+    latency_checked = 0;
+    rst_n           = 1'b0;
+    flush           = 1'b0;
     drive_idle();
     load_vectors();
     clear_expectations();
@@ -468,6 +599,10 @@ module tb_rec;
     end
     wait_drained();
     repeat (4) @(negedge clk);
+
+    paced_phase();
+    restart_phase();
+
     if (expect_commit.size() != 0 || expect_written.size() != 0) begin
       $error("%0d commits and %0d written reports missing", expect_commit.size(),
              expect_written.size());
@@ -476,6 +611,12 @@ module tb_rec;
     $display("macroblocks %0d, runs checked %0d, commits %0d, words %0d, reconstruction rows %0d",
              mbs.size(), runs_checked, commits_seen, words_seen, rows_seen);
     $display("cycles %0d, enabled %0d, input stalled %0d", cycle, busy_cycles, stall_cycles);
+    $display("latency %0d checked on %0d blocks, output waits at loop pace %0d", REC_LATENCY,
+             latency_checked, paced_waits);
+    if (paced_waits != 0) begin
+      $error("the output stage waited at loop pace");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
