@@ -102,7 +102,6 @@ module alr_rec
   logic       [    RUN_ID_W-1:0]                    next_id_r;
   logic       [        TAGS-1:0][3:0][RUN_ID_W-1:0] latest_id_r;
   logic       [        TAGS-1:0][3:0]               decided_r;
-  logic       [        TAGS-1:0][3:0][         1:0] winner_r;
 
   // intra 16x16 store and dc path
   i16_state_e                                       i16_state_r;
@@ -297,7 +296,6 @@ module alr_rec
     if (!i_rst_n || i_flush) begin
       next_id_r <= '0;
       decided_r <= '0;
-      winner_r  <= '0;
       for (int tag = 0; tag < TAGS; tag++) begin
         for (int blk = 0; blk < 4; blk++) begin
           latest_id_r[tag][blk] <= '0;
@@ -308,11 +306,9 @@ module alr_rec
         next_id_r                         <= next_id_r + 1'b1;
         latest_id_r[i_blk.tag][i_blk.blk] <= next_id_r;
         decided_r[i_blk.tag][i_blk.blk]   <= i_blk.final_run;
-        winner_r[i_blk.tag][i_blk.blk]    <= i_blk.cand;
       end
       if (commit_fire) begin
         decided_r[i_blk.tag][i_blk.blk] <= 1'b1;
-        winner_r[i_blk.tag][i_blk.blk]  <= i_blk.cand;
       end
     end
   end
@@ -452,7 +448,6 @@ module alr_rec
   logic      [ENTRY_W-1:0]                                   pick_index;
 
   // incoming result
-  logic                                                      out_lost;
   logic                                                      out_decided;
   logic                                                      space;
   logic                                                      take;
@@ -490,17 +485,15 @@ module alr_rec
     return (32'(index) == ENTRIES - 1) ? '0 : index + 1'b1;
   endfunction
 
-  // incoming result, dropped once a later run of its block or a decision for another rank exists
-  assign out_lost = !out_meta.final_run && decided_r[out_meta.tag][out_meta.blk]
-      && (winner_r[out_meta.tag][out_meta.blk] != out_meta.cand);
-  assign superseded = (latest_id_r[out_meta.tag][out_meta.blk] != out_meta.id) || out_lost;
+  // incoming result, dropped once a later run of its block has been accepted
+  assign superseded  = latest_id_r[out_meta.tag][out_meta.blk] != out_meta.id;
   assign out_decided = out_meta.final_run || decided_r[out_meta.tag][out_meta.blk];
-  assign space = |ent_free;
-  assign take = out_valid_r && !superseded && space;
-  assign out_wait = out_valid_r && !superseded && !(decided && space);
+  assign space       = |ent_free;
+  assign take        = out_valid_r && !superseded && space;
+  assign out_wait    = out_valid_r && !superseded && !(decided && space);
 
   // an undecided result moves into an entry, so the stage waits on a decision only when all are taken
-  assign decided = out_decided || space;
+  assign decided     = out_decided || space;
 
   always_comb begin
     take_onehot = '0;
@@ -551,13 +544,10 @@ module alr_rec
   // entry state
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      logic lost;
       logic held;
       held = ent_valid_r[index] && !ent_queued_r[index];
-      lost = !ent_meta_r[index].final_run && decided_r[ent_meta_r[index].tag][ent_meta_r[index].blk]
-          && (winner_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].cand);
       ent_last[index] = ent_meta_r[index].blk == (ent_meta_r[index].i16 ? 2'd2 : 2'd3);
-      ent_drop[index] = held && ((latest_id_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].id) || lost);
+      ent_drop[index] = held && (latest_id_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].id);
       ent_ready[index] = held && !ent_drop[index]
           && (ent_meta_r[index].final_run || decided_r[ent_meta_r[index].tag][ent_meta_r[index].blk])
           && (!ent_last[index] || !nbr_valid_r);
@@ -798,11 +788,25 @@ module alr_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count_r) <= ENTRIES)
   else $error("writer queue past its entries");
 
+  // rank of the latest run of each block
+  logic [TAGS-1:0][3:0][1:0] last_cand_r;
+
+  always_ff @(posedge i_clk) begin
+    if (run_fire) begin
+      last_cand_r[i_blk.tag][i_blk.blk] <= i_blk.cand;
+    end
+  end
+
+  a_decision_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    commit_fire |-> (i_blk.cand == last_cand_r[i_blk.tag][i_blk.blk]))
+  else $error("decision for tag %0d block %0d names an earlier run", i_blk.tag, i_blk.blk);
+
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (latest_id_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk] == ent_meta_r[pick_index].id)
-        && (ent_meta_r[pick_index].final_run || (decided_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]
-        && (winner_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk] == ent_meta_r[pick_index].cand))))
+    commit |-> (latest_id_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]
+        == ent_meta_r[pick_index].id) && (ent_meta_r[pick_index].final_run
+        || decided_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]))
   else $error("commit of a superseded or undecided run");
 
   a_pick_one :
