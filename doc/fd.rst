@@ -13,14 +13,11 @@ The schedule follows the interlaced block reordering and the probability-based r
 of the 4320p60 H.264/AVC intra-frame encoder chip paper, Section II. Two neighbouring
 macroblocks are open at a time and their 8x8 blocks are issued by readiness, so that fine
 decision of one block overlaps reconstruction of another. Reconstruction of a block starts on
-its first candidate as soon as that prediction exists. A restart does not wait for the cost
-that calls for it. Every later candidate enters ``alr_rec`` one cycle after the one before it,
-so when a later candidate costs less its reconstruction is already under way, and the decision
-only selects which result commits. This departs from the paper, where reconstruction restarts
-once the cost of the later candidate is known. The cost pipeline here is eight cycles deep,
-and a restart after the cost would add that to every block whose later candidate wins (see
-Budget). The datapath
-predicts and costs one candidate per cycle, all 64 samples at once.
+candidate 0, the one with the lowest coarse SAD, as soon as its prediction exists. A later
+candidate enters ``alr_rec`` only when its cost is strictly lower than every earlier cost of
+its block, which restarts reconstruction on it, and a candidate that is never the cheapest so
+far is never reconstructed. The datapath predicts and costs one candidate per cycle, all 64
+samples at once.
 
 ======================== ==================================================================
 Module                   Contents
@@ -143,28 +140,35 @@ S           References and predicted mode selected and registered, source and ca
 S+1, S+2    Reference filtering (``alr_fd_ref``)
 S+3+i       Candidate i issued to ``alr_fd_pred8``
 S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
-            Candidate i is loaded onto the port in this cycle when the port is free and every
-            earlier candidate has been loaded
-S+12+i      Cost of candidate i
+            Candidate 0 is loaded onto the port in this cycle when the port is free
+S+5         Candidate 0 offered to ``alr_rec``
+S+10+i      Cost of candidate i. A restart on candidate i is loaded onto the port
+S+11+i      Restart on candidate i offered to ``alr_rec``
 =========== =====================================================================================
 
-Every candidate is sent to ``alr_rec`` as a run, in rank order, with its rank in ``cand``. A
-candidate that cannot be loaded in its prediction cycle waits in the slot and is sent later
-from the stored prediction. A cost replaces the slot's best only when it is strictly lower, so
-a tie keeps the earlier candidate. With the last cost the block is decided: its mode,
-``prev_intra8x8_pred_mode_flag`` and ``rem_intra8x8_pred_mode`` go to the record, and a
-decision (``REC_COMMIT``) with the winner's rank is sent once every run of the block has been
-loaded. ``alr_rec`` commits only the winner's result and drops the others, so a loser's
-pixels, levels and syntax never leave it, and ``alr_fd`` reads a block only after its commit
-report.
+Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is always sent. A cost
+replaces the slot's best only when it is strictly lower, so a tie keeps the earlier candidate,
+and a later candidate that replaces the best is sent as a restart in the cycle of its cost.
+The runs of a block therefore arrive in increasing rank, each cheaper than every candidate
+before it. A run that cannot be loaded at once waits in the slot and is sent later from the
+stored prediction. If a cheaper candidate arrives before it leaves, it is replaced and never
+sent. With the last cost the block is decided: its mode, ``prev_intra8x8_pred_mode_flag`` and
+``rem_intra8x8_pred_mode`` go to the record, and a decision (``REC_COMMIT``) naming the best
+rank is sent once the run of that rank has been loaded. When the last cost restarts nothing
+and the port is free, the decision is loaded in the cycle of that cost. The decision always
+names the last run sent for the block, and ``alr_rec`` commits only that run's result. A
+superseded result never leaves ``alr_rec``, and ``alr_fd`` reads a block only after its
+commit report.
 
 Transfers
 ~~~~~~~~~
 
 One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
-priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot, and a candidate
-straight from the predictor. Between the two block slots the older block goes first, so a
-newer block's runs never delay the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
+priority: an Intra 16x16 quadrant, a restart, a decision, a run waiting in a slot, and
+candidate 0 straight from the predictor. Quadrants never meet Intra 8x8 blocks, so a restart
+always reaches ``alr_rec`` in the cycle after its cost unless ``alr_rec`` holds the port.
+Between the two block slots the older block goes first, so a newer block's runs never delay
+the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
 pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
 decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
 after its block's decision as undecided again.
@@ -238,11 +242,13 @@ counts as DC, and the modes of the blocks above macroblock B come with its top-l
 Cost
 ----
 
-``alr_fd_satd`` computes the cost of one candidate per cycle in eight stages: the residual and
-the first Hadamard level of every row, the other two row levels, two column levels, the last
-column level with magnitudes, three stages of a 64-input sum, and
-``((sum + 2) >> 2) + lambda_bits``. ``lambda_bits`` is lambda(QP) when the mode equals the
-predicted mode and four times lambda(QP) otherwise. The cost fits 20 bits.
+``alr_fd_satd`` computes the cost ``((sum + 2) >> 2) + lambda_bits`` of one candidate per cycle
+in six stages: the residual and the first Hadamard level of every row, the other two row
+levels, two column levels, the last column level with magnitudes, eight sums of eight
+magnitudes, and the total. ``lambda_bits`` is lambda(QP) when the mode equals the predicted
+mode and four times lambda(QP) otherwise. It enters the total as ``4 * lambda_bits + 2``, so
+the cost is the total shifted right by two and needs no stage of its own. The cost fits 20
+bits.
 
 Luma record
 -----------
@@ -257,34 +263,58 @@ follows the 32 words of its macroblock.
 Budget
 ------
 
-The round trip from the setup of a block to the setup of the next block that reads it follows
-from the unit latencies. Candidate i is offered to ``alr_rec`` at S+5+i, a run is committed 15
-cycles after it is offered and reported one cycle later, and the dependent block is set up in
-the report cycle. The last cost of a block with four candidates arrives at S+15, and its
-decision is offered at S+17, three cycles before the first result reaches the output stage of
-``alr_rec``.
+The loop budget follows from three latencies. Block setup is in cycle S, and candidate i is
+predicted one cycle after candidate i - 1.
 
-=================================== =========== ==============================================
-Case                                Cycles      Derivation
-=================================== =========== ==============================================
-Round trip, candidate i wins        21 + i      5 + i + 16
-Intra 8x8 in the interlace          42 to 48    two round trips per macroblock
-Intra 8x8 alone                     84 to 96    four round trips per macroblock
-Intra 16x16 to the next block 0     38          quadrant 1 reported
-Intra 16x16 to the next 16x16       46          quadrant 3 reported
-Intra 16x16, then Intra 8x8 alone   122 to 134  38 plus four round trips, for the pair
-=================================== =========== ==============================================
+===== ====== ==================================================================================
+Name  Cycles Interval
+===== ====== ==================================================================================
+a     5      Setup of an Intra 8x8 block to the offer of candidate 0 to ``alr_rec``
+c     5      Offer of a candidate to its cost (for a later candidate, the cycle in which it
+             would be offered)
+r     10     Acceptance of a run by ``alr_rec`` to its commit report
+===== ====== ==================================================================================
 
-An Intra 8x8 macroblock is at most 48 cycles in the interlace and at most 96 without a partner
-(between Intra 16x16 macroblocks, at the end of a slice or in a frame one or two macroblocks
-wide), whichever candidates win. A frame that alternates the types averages 61 to 67 cycles
-per macroblock, and meets the 64 of the specification only when the winners' ranks average
-at most 1.5 (counted from 0). A port cycle taken by another transfer, a commit that waits for
-the coefficient writer and a top-line commit that waits for ``alr_nbr`` each add to these
-figures.
+The round trip of a block runs from its setup to the setup of the next block that reads it,
+which happens in the cycle of the commit report. Candidate 0 is offered at S + a. Candidate i
+is costed at S + a + i + c, and a restart on it is offered one cycle later. A block with n
+candidates is decided at S + a + c + n - 1 and its decision is offered at S + a + c + n, which
+is before candidate 0 reaches its commit as long as c + n is less than r. Intra 16x16 adds two
+figures of its own. Its first quadrant is offered 7 cycles after the setup (the plane
+parameters take five, and the quadrants follow one per cycle). ``alr_rec`` reports quadrant 1,
+which holds the right column, 30 cycles after taking quadrant 0, and its coefficient writer
+takes 8 cycles per committed block, so the other quadrants are reported 8 cycles apart.
 
-``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
-cycles of writes.
+========================================= =========== ===============================================
+Case                                      Cycles      Derivation
+========================================= =========== ===============================================
+Round trip, candidate 0 wins              15          a + r
+Round trip, candidate i wins (i = 1 to 3) 22 to 24    a + i + c + 1 + r
+Intra 8x8 in the interlace                30 to 48    two round trips per macroblock
+Intra 8x8 alone                           60 to 96    four round trips in series, 96 when the
+                                                      fourth candidate wins every block
+Intra 16x16 to the next block 0           37          7 + 30, quadrant 1 reported
+Intra 16x16 to the next Intra 16x16       45          37 + 8, quadrant 3 reported
+Intra 16x16 and Intra 8x8 alternating     113 to 140  per pair: 37 + 31 until the writer takes block
+                                                      0 of the Intra 8x8 macroblock, then three
+                                                      round trips
+First macroblock after the loop ran empty 70 to 106   from the setup of block 0 to the record: four
+                                                      round trips, then at most 10 cycles for its
+                                                      last eight words, the written report and the
+                                                      record
+Last macroblock of a row, slice or frame  30 to 48    interlaced with the first of the next, which
+                                                      reads nothing of it
+Last macroblock of the queue              70 to 106   as the first after an empty loop
+========================================= =========== ===============================================
+
+A frame that alternates the two types therefore averages 56.5 to 70 cycles per macroblock. It
+meets the 64 of the specification when the round trips of blocks 1 to 3 of its Intra 8x8
+macroblocks average at most 20 cycles, which holds when no more than about half of those
+blocks are won by a later candidate. The round trip of block 0 is hidden behind the writer.
+When two blocks become ready in the same cycle, the second is set up after the candidate issue
+of the first, up to four cycles later. A port cycle taken by another transfer, a commit that
+waits for the coefficient writer and a top-line commit that waits for ``alr_nbr`` also add to
+these figures.
 
 Measured cycles
 ---------------
@@ -399,8 +429,13 @@ Assertion                      Checks
 ============================== ========================================================================
 ``a_read_after_commit``        A setup takes only a block whose readiness holds (the independent check
                                is ``a_loop_read_after_commit`` in the loop test and the proof)
-``a_lowest_cost``              A decision follows every run of its block and names the candidate with
-                               the lowest cost, the earliest on a tie, among all candidates of the block
+``a_lowest_cost``              A decision names the candidate with the lowest cost, the earliest on a
+                               tie, among all candidates of the block, and that candidate is the last
+                               run sent for the block
+``a_run_cheapest``             A run is candidate 0 or a candidate cheaper than every earlier one of
+                               its block
+``a_restart_at_once``          A cost that makes its candidate the cheapest so far loads the restart in
+                               its own cycle whenever the port is free
 ``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
 ``a_issue_free``               References never arrive while another block's candidates are issued
 ``a_refs_expected``            The reference filter stays in step with the setups
