@@ -14,14 +14,13 @@ module alr_fd_satd
     output logic     [       COST_W-1:0] o_cost
 );
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned ROW1_W = 11;
   localparam int unsigned ROW_W = 13;
   localparam int unsigned COL2_W = 15;
   localparam int unsigned ABS_W = 15;
-  localparam int unsigned SUM1_W = 17;
-  localparam int unsigned SUM2_W = 19;
-  localparam int unsigned SUM3_W = 21;
+  localparam int unsigned SUM1_W = 18;
+  localparam int unsigned SUM2_W = 21;
 
   typedef int vec_t[8];
 
@@ -31,9 +30,7 @@ module alr_fd_satd
   logic signed [        ROW_W-1:0] row_r   [       8] [8];
   logic signed [       COL2_W-1:0] col2_r  [       8] [8];
   logic        [        ABS_W-1:0] abs_r   [      64];
-  logic        [       SUM1_W-1:0] sum1_r  [      16];
-  logic        [       SUM2_W-1:0] sum2_r  [       4];
-  logic        [       SUM3_W-1:0] sum3_r;
+  logic        [       SUM1_W-1:0] sum1_r  [       8];
 
   // butterfly level with the given pair distance
   function automatic vec_t level(input vec_t v, input int distance);
@@ -119,27 +116,27 @@ module alr_fd_satd
       end
     end
 
-    // sum of magnitudes
+    // sum of magnitudes, eight per group
     if (valid_r[3]) begin
       lambda_r[4] <= lambda_r[3];
-      for (int group = 0; group < 16; group++) begin
-        sum1_r[group] <= SUM1_W'(abs_r[4*group]) + SUM1_W'(abs_r[4*group+1])
-            + SUM1_W'(abs_r[4*group+2]) + SUM1_W'(abs_r[4*group+3]);
+      for (int group = 0; group < 8; group++) begin
+        logic [SUM1_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < 8; k++) begin
+          sum = sum + SUM1_W'(abs_r[8*group+k]);
+        end
+        sum1_r[group] <= sum;
       end
     end
+
+    // lambda_bits enters the sum as 4 * lambda_bits, so the rounding shift also yields the cost
     if (valid_r[4]) begin
-      lambda_r[5] <= lambda_r[4];
-      for (int group = 0; group < 4; group++) begin
-        sum2_r[group] <= SUM2_W'(sum1_r[4*group]) + SUM2_W'(sum1_r[4*group+1])
-            + SUM2_W'(sum1_r[4*group+2]) + SUM2_W'(sum1_r[4*group+3]);
+      logic [SUM2_W-1:0] sum;
+      sum = SUM2_W'({lambda_r[4], 2'b10});
+      for (int group = 0; group < 8; group++) begin
+        sum = sum + SUM2_W'(sum1_r[group]);
       end
-    end
-    if (valid_r[5]) begin
-      lambda_r[6] <= lambda_r[5];
-      sum3_r <= SUM3_W'(sum2_r[0]) + SUM3_W'(sum2_r[1]) + SUM3_W'(sum2_r[2]) + SUM3_W'(sum2_r[3]);
-    end
-    if (valid_r[6]) begin
-      o_cost <= COST_W'((32'(sum3_r) + 2) >> 2) + COST_W'(lambda_r[6]);
+      o_cost <= COST_W'(sum >> 2);
     end
   end
 

@@ -4,7 +4,7 @@ module alr_fd_sched
   import alr_fd_pkg::*;
 #(
     parameter int unsigned TAGS       = 2 ** TAG_W,
-    parameter int unsigned COST_DELAY = 9
+    parameter int unsigned COST_DELAY = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -151,6 +151,7 @@ module alr_fd_sched
   logic      [     SLOTS-1:0]                   run_waiting;
   logic                                         restart;
   logic                                         restart_load;
+  logic                                         decide_now;
   logic                                         fresh_request;
   logic                                         fresh_load;
   logic      [   ENTRY_W-1:0]                   release_entry;
@@ -267,6 +268,9 @@ module alr_fd_sched
   assign cost_wins = (cost_tag.index == 2'd0) || (i_cost < best_cost_r[cost_tag.slot]);
   assign final_index = cost_wins ? cost_tag.index : best_index_r[cost_tag.slot];
   assign o_decide = i_cost_valid && cost_tag.last;
+
+  // a last cost that restarts nothing decides its block in its own cycle
+  assign decide_now = o_decide && !restart && !run_due_r[cost_tag.slot];
   assign o_decide_slot = cost_tag.slot;
   assign o_decide_index = final_index;
 
@@ -302,6 +306,8 @@ module alr_fd_sched
         decide_load[older] = 1'b1;
       end else if (decide_pending_r[newer] && !run_due_r[newer]) begin
         decide_load[newer] = 1'b1;
+      end else if (decide_now) begin
+        decide_load[cost_tag.slot] = 1'b1;
       end else if (run_waiting[older]) begin
         run_load[older] = 1'b1;
       end else if (run_waiting[newer]) begin
@@ -314,7 +320,9 @@ module alr_fd_sched
 
   // a quadrant prediction waits in the predictor's output until the port takes it
   assign quad_load = quad_ready_r && i_port_free;
-  assign o_quad_launch = (whole_r == WHOLE_QUADS) && !launched_all_r && (!quad_ready_r || quad_load);
+  // the first quadrant launches in the cycle the planes are ready
+  assign o_quad_launch = ((whole_r == WHOLE_QUADS) || ((whole_r == WHOLE_SETUP) && i_refs16_ready))
+      && !launched_all_r && (!quad_ready_r || quad_load);
   assign o_quad = quad_r;
   assign o_quad_entry = mb_entry_r[whole_mb_r];
   assign o_quad_tag = mb_tag_r[whole_mb_r];
@@ -457,7 +465,7 @@ module alr_fd_sched
           best_cost_r[cost_tag.slot]  <= i_cost;
           best_index_r[cost_tag.slot] <= cost_tag.index;
         end
-        if (cost_tag.last) begin
+        if (cost_tag.last && !decide_load[cost_tag.slot]) begin
           decide_pending_r[cost_tag.slot] <= 1'b1;
         end
       end
@@ -552,6 +560,7 @@ module alr_fd_sched
   localparam int unsigned DECIDE_LIMIT = 24;
 
   logic [SLOTS-1:0][3:0][COST_W-1:0] seen_cost_r;
+  logic [SLOTS-1:0][3:0][COST_W-1:0] seen_cost;
   logic [SLOTS-1:0][5:0]             slot_age_r;
 
   // cycles a block holds its slot while the port could take a transfer
@@ -575,6 +584,25 @@ module alr_fd_sched
     slot_busy_r[1] |-> slot_age_r[1] <= 6'(DECIDE_LIMIT))
   else $error("slot 1 held past its decision bound");
 
+  localparam int unsigned START_LIMIT = 42;
+
+  logic [5:0] start_wait_r;
+
+  // cycles the oldest open macroblock's next block stays ready without a setup, port free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || !mb_valid_r[old_r] || !ready[old_r] || (o_setup && (pick == old_r)))
+    begin
+      start_wait_r <= '0;
+    end else if (i_port_free && (start_wait_r != '1)) begin
+      start_wait_r <= start_wait_r + 1'b1;
+    end
+  end
+
+  a_start_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    start_wait_r <= 6'(START_LIMIT))
+  else $error("ready block of the oldest macroblock not set up within its bound");
+
   logic [SLOTS-1:0] lowest_ok;
 
   always_ff @(posedge i_clk) begin
@@ -585,13 +613,17 @@ module alr_fd_sched
 
   // the decided candidate against every cost of its block, the earliest on a tie
   always_comb begin
+    seen_cost = seen_cost_r;
+    if (i_cost_valid) begin
+      seen_cost[cost_tag.slot][cost_tag.index] = i_cost;
+    end
     for (int s = 0; s < SLOTS; s++) begin
       lowest_ok[s] = 1'b1;
       for (int index = 0; index < 4; index++) begin
         if (3'(index) < slot_count_r[s]) begin
-          if (seen_cost_r[s][best_index_r[s]] > seen_cost_r[s][index]) lowest_ok[s] = 1'b0;
+          if (seen_cost[s][best_index_r[s]] > seen_cost[s][index]) lowest_ok[s] = 1'b0;
           if ((2'(index) < best_index_r[s])
-              && (seen_cost_r[s][best_index_r[s]] == seen_cost_r[s][index])) begin
+              && (seen_cost[s][best_index_r[s]] == seen_cost[s][index])) begin
             lowest_ok[s] = 1'b0;
           end
         end
