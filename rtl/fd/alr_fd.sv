@@ -138,9 +138,10 @@ module alr_fd
 
   // prediction and cost
   logic          [    I8_MODE_W-1:0]                                 cand_mode;
-  logic          [LAMBDA_BITS_W-1:0]                                 lambda_bits_r;
+  logic          [LAMBDA_BITS_W-1:0]                                 lambda_bits;
   logic                                                              pred8_valid;
   blk_pix_t                                                          pred8;
+  blk_pix_t                                                          pred8_now;
   logic                                                              pred16_valid;
   blk_pix_t                                                          pred16;
   logic                                                              cost_valid;
@@ -431,13 +432,8 @@ module alr_fd
   // candidates
   assign cand_mode = slot_mode_r[cand_slot][cand_index];
 
-  always_ff @(posedge i_clk) begin
-    if (cand_valid) begin
-      lambda_bits_r <= (cand_mode == slot_pred_mode_r[cand_slot])
-          ? LAMBDA_BITS_W'(slot_lambda_r[cand_slot])
-          : LAMBDA_BITS_W'({slot_lambda_r[cand_slot], 2'b00});
-    end
-  end
+  assign lambda_bits = (cand_mode == slot_pred_mode_r[cand_slot])
+      ? LAMBDA_BITS_W'(slot_lambda_r[cand_slot]) : LAMBDA_BITS_W'({slot_lambda_r[cand_slot], 2'b00});
 
   alr_fd_pred8 u_pred8 (
       .i_clk  (i_clk),
@@ -447,7 +443,8 @@ module alr_fd
       .i_mode (cand_mode),
       .i_ref  (refs8),
       .o_valid(pred8_valid),
-      .o_pred (pred8)
+      .o_pred (pred8),
+      .o_now  (pred8_now)
   );
 
   always_ff @(posedge i_clk) begin
@@ -460,10 +457,10 @@ module alr_fd
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_valid      (pred8_valid),
-      .i_src        (slot_src_r[pred_slot]),
-      .i_pred       (pred8),
-      .i_lambda_bits(lambda_bits_r),
+      .i_valid      (cand_valid),
+      .i_src        (slot_src_r[cand_slot]),
+      .i_pred       (pred8_now),
+      .i_lambda_bits(lambda_bits),
       .o_valid      (cost_valid),
       .o_cost       (cost)
   );

@@ -10,7 +10,8 @@ module alr_fd_pred8
     input  logic     [I8_MODE_W-1:0] i_mode,
     input  ref8_t                    i_ref,
     output logic                     o_valid,
-    output blk_pix_t                 o_pred
+    output blk_pix_t                 o_pred,
+    output blk_pix_t                 o_now
 );
 
   typedef enum logic [1:0] {
@@ -110,6 +111,7 @@ module alr_fd_pred8
   end
 
   assign o_valid = valid_r;
+  assign o_now   = pred;
 
 `ifndef SYNTHESIS
   a_valid_known :

@@ -4,7 +4,7 @@ module alr_fd_sched
   import alr_fd_pkg::*;
 #(
     parameter int unsigned TAGS       = 2 ** TAG_W,
-    parameter int unsigned COST_DELAY = 7
+    parameter int unsigned COST_DELAY = 6
 ) (
     input logic i_clk,
     input logic i_rst_n,
