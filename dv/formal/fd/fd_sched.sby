@@ -1,5 +1,6 @@
 [tasks]
 safety
+restart
 bound_any
 bound_one_wide
 bound_two_wide
@@ -7,6 +8,7 @@ bound_two_wide
 [options]
 mode bmc
 safety: depth 36
+restart: depth 30
 bound_any: depth 52
 bound_one_wide: depth 52
 bound_two_wide: depth 52
@@ -16,6 +18,7 @@ smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
+restart: read_slang -D FORMAL -D SYNTHESIS -D FV_RESTART alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
 bound_any: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=0
 bound_one_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=1
 bound_two_wide: read_slang -D FORMAL -D SYNTHESIS -D FV_BOUND alr_pkg.sv alr_loop_pkg.sv alr_fd_pkg.sv alr_fd_sched.sv fv_fd_sched.sv --top fv_fd_sched -G WIDTH=2

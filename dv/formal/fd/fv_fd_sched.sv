@@ -11,7 +11,7 @@ module fv_fd_sched
     parameter  int unsigned START   = 42,
     localparam int unsigned TAGS    = 4,
     localparam int unsigned COST_FV = 3,
-    localparam int unsigned DELAY   = 9
+    localparam int unsigned DELAY   = 6
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
@@ -77,7 +77,7 @@ module fv_fd_sched
   logic                         refs16_ready;
   logic                         cost_valid;
 
-  // datapath latencies: references 3 cycles after setup, 16x16 planes 5, costs 9 after issue
+  // datapath latencies: references 3 cycles after setup, 16x16 planes 5, costs 6 after issue
   logic [        2:0]           setup8_r;
   logic [        4:0]           setup16_r;
   logic [  DELAY-1:0]           cand_r;
@@ -174,7 +174,8 @@ module fv_fd_sched
   logic [SLOTS-1:0][       1:0]              slot_blk_r;
   logic [SLOTS-1:0][       2:0]              slot_count_r;
   logic [SLOTS-1:0][       2:0]              arrived_r;
-  logic [SLOTS-1:0][       2:0]              sent_r;
+  logic [SLOTS-1:0]                          sent_r;
+  logic [SLOTS-1:0][       1:0]              last_sent_r;
   logic [SLOTS-1:0][       3:0][COST_FV-1:0] cost_r;
   logic [DELAY-1:0][SLOT_W-1:0]              cand_slot_r;
   logic [DELAY-1:0][       1:0]              cand_index_r;
@@ -196,6 +197,10 @@ module fv_fd_sched
   logic [      2:0]                          written_wait_r;
   logic                                      reads_ok;
   logic                                      cost_ok;
+  logic [SLOTS-1:0][       3:0][COST_FV-1:0] cost_now;
+  logic [SLOTS-1:0][       2:0]              arrived_now;
+  logic                                      run_ok;
+  logic                                      restart_due;
   logic                                      load_allowed;
 
   assign clean = !i_rst_n || i_flush;
@@ -319,14 +324,15 @@ module fv_fd_sched
         slot_blk_r[setup_slot]   <= setup_blk;
         slot_count_r[setup_slot] <= tag_count_r[setup_tag][setup_blk];
         arrived_r[setup_slot]    <= '0;
-        sent_r[setup_slot]       <= '0;
+        sent_r[setup_slot]       <= 1'b0;
       end
       if (cost_valid) begin
         cost_r[cand_slot_r[DELAY-1]][cand_index_r[DELAY-1]] <= i_cost;
         arrived_r[cand_slot_r[DELAY-1]] <= arrived_r[cand_slot_r[DELAY-1]] + 1'b1;
       end
       if (load_port && !load_commit && !load_quad) begin
-        sent_r[load_slot] <= sent_r[load_slot] + 1'b1;
+        sent_r[load_slot]      <= 1'b1;
+        last_sent_r[load_slot] <= load_index;
       end
       if (load_port && load_commit) begin
         decided_r[slot_tag_r[load_slot]][slot_blk_r[load_slot]] <= 1'b1;
@@ -447,19 +453,53 @@ module fv_fd_sched
     end
   end
 
+  // costs of each block with the one arriving in this cycle, which a decision may already use
+  always_comb begin
+    cost_now    = cost_r;
+    arrived_now = arrived_r;
+    if (cost_valid) begin
+      cost_now[cand_slot_r[DELAY-1]][cand_index_r[DELAY-1]] = i_cost;
+      arrived_now[cand_slot_r[DELAY-1]] = arrived_r[cand_slot_r[DELAY-1]] + 1'b1;
+    end
+  end
+
   // the decided candidate is the cheapest, the earliest on a tie, every candidate was costed and
-  // every run of the block was sent ahead of the decision
+  // the decision names the last run sent for the block
   always_comb begin
     logic [1:0] win;
     win = load_index;
-    cost_ok = (arrived_r[load_slot] == slot_count_r[load_slot])
-        && (sent_r[load_slot] == slot_count_r[load_slot]);
+    cost_ok = (arrived_now[load_slot] == slot_count_r[load_slot]) && sent_r[load_slot]
+        && (last_sent_r[load_slot] == win);
     for (int index = 0; index < 4; index++) begin
       if (3'(index) < slot_count_r[load_slot]) begin
-        if (cost_r[load_slot][win] > cost_r[load_slot][index]) cost_ok = 1'b0;
-        if ((2'(index) < win) && (cost_r[load_slot][win] == cost_r[load_slot][index])) begin
+        if (cost_now[load_slot][win] > cost_now[load_slot][index]) cost_ok = 1'b0;
+        if ((2'(index) < win) && (cost_now[load_slot][win] == cost_now[load_slot][index])) begin
           cost_ok = 1'b0;
         end
+      end
+    end
+  end
+
+  // a run is candidate 0, or a costed candidate cheaper than every earlier one of its block
+  always_comb begin
+    logic               now;
+    logic [COST_FV-1:0] own;
+    now = cost_valid && (cand_slot_r[DELAY-1] == load_slot)
+        && (cand_index_r[DELAY-1] == load_index);
+    own = now ? i_cost : cost_r[load_slot][load_index];
+    run_ok = (load_index == 2'd0) || now || (arrived_r[load_slot] > 3'(load_index));
+    for (int index = 0; index < 3; index++) begin
+      if ((2'(index) < load_index) && (own >= cost_r[load_slot][index])) run_ok = 1'b0;
+    end
+  end
+
+  // a cost below every earlier one of its block, the first excepted, restarts at once
+  always_comb begin
+    restart_due = cost_valid && (cand_index_r[DELAY-1] != 2'd0);
+    for (int index = 0; index < 3; index++) begin
+      if ((2'(index) < cand_index_r[DELAY-1])
+          && (i_cost >= cost_r[cand_slot_r[DELAY-1]][index])) begin
+        restart_due = 1'b0;
       end
     end
   end
@@ -472,6 +512,14 @@ module fv_fd_sched
       assert (!held_r[0] || (decide_age_r[0] <= 6'(DECIDE)));
       assert (!held_r[1] || (decide_age_r[1] <= 6'(DECIDE)));
       assert (start_wait_r <= 6'(START));
+`elsif FV_RESTART
+      if (load_port && !load_commit && !load_quad) begin
+        assert (run_ok);
+      end
+      if (restart_due && i_port_free) begin
+        assert (load_port && !load_commit && !load_quad && (load_slot == cand_slot_r[DELAY-1])
+                && (load_index == cand_index_r[DELAY-1]));
+      end
 `else
       if (setup) begin
         assert (reads_ok);
