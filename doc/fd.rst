@@ -138,12 +138,13 @@ Cycle       Step of a block set up in cycle S
 S           References and predicted mode selected and registered, source and candidates copied
             into the slot
 S+1, S+2    Reference filtering (``alr_fd_ref``)
-S+3+i       Candidate i issued to ``alr_fd_pred8``
-S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
-            Candidate 0 is loaded onto the port in this cycle when the port is free
+S+3+i       Candidate i issued to ``alr_fd_pred8``, whose prediction enters ``alr_fd_satd`` in
+            the same cycle
+S+4+i       Prediction of candidate i stored in the slot. Candidate 0 is loaded onto the port
+            in this cycle when the port is free
 S+5         Candidate 0 offered to ``alr_rec``
-S+10+i      Cost of candidate i. A restart on candidate i is loaded onto the port
-S+11+i      Restart on candidate i offered to ``alr_rec``
+S+9+i       Cost of candidate i. A restart on candidate i is loaded onto the port
+S+10+i      Restart on candidate i offered to ``alr_rec``
 =========== =====================================================================================
 
 Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is always sent. A cost
@@ -168,19 +169,19 @@ priority: an Intra 16x16 quadrant, a restart, a decision, a run waiting in a slo
 candidate 0 straight from the predictor. Quadrants never meet Intra 8x8 blocks, so a restart
 always reaches ``alr_rec`` in the cycle after its cost unless ``alr_rec`` holds the port.
 Between the two block slots the older block goes first, so a newer block's runs never delay
-the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
-pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
-decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
-after its block's decision as undecided again.
+the older block's decision. Decisions go ahead of runs because ``alr_rec`` holds an undecided
+result in one of its entries until the decision arrives (see Reconstruction, Result entries).
+A decision still follows the runs of its own block, because ``alr_rec`` takes a run that
+arrives after its block's decision as undecided again.
 
 Intra 16x16
 ~~~~~~~~~~~
 
 An Intra 16x16 macroblock is set up once, when block 3 of the macroblock before it has
-committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane parameters in four stages.
-The four quadrants are then launched one per cycle, each prediction waiting in the predictor's
-output until the port takes it, and no other block is set up until the last quadrant has been
-loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
+committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane
+parameters in four stages. The first quadrant is launched in the cycle the parameters are ready
+and the others follow one per cycle, each prediction waiting in the predictor's output until
+the port takes it. No other block is set up until the last quadrant has been loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
 block 0 can start after the first commit.
 
 Reduced macroblocks
@@ -243,7 +244,8 @@ Cost
 ----
 
 ``alr_fd_satd`` computes the cost ``((sum + 2) >> 2) + lambda_bits`` of one candidate per cycle
-in six stages: the residual and the first Hadamard level of every row, the other two row
+in six stages: the residual of the prediction as it leaves the mode selection and the first
+Hadamard level of every row, the other two row
 levels, two column levels, the last column level with magnitudes, eight sums of eight
 magnitudes, and the total. ``lambda_bits`` is lambda(QP) when the mode equals the predicted
 mode and four times lambda(QP) otherwise. It enters the total as ``4 * lambda_bits + 2``, so
@@ -270,51 +272,55 @@ predicted one cycle after candidate i - 1.
 Name  Cycles Interval
 ===== ====== ==================================================================================
 a     5      Setup of an Intra 8x8 block to the offer of candidate 0 to ``alr_rec``
-c     5      Offer of a candidate to its cost (for a later candidate, the cycle in which it
+c     4      Offer of a candidate to its cost (for a later candidate, the cycle in which it
              would be offered)
-r     10     Acceptance of a run by ``alr_rec`` to its commit report
+r     9      Acceptance of a run by ``alr_rec`` to its commit report (see Reconstruction)
 ===== ====== ==================================================================================
 
 The round trip of a block runs from its setup to the setup of the next block that reads it,
 which happens in the cycle of the commit report. Candidate 0 is offered at S + a. Candidate i
 is costed at S + a + i + c, and a restart on it is offered one cycle later. A block with n
-candidates is decided at S + a + c + n - 1 and its decision is offered at S + a + c + n, which
-is before candidate 0 reaches its commit as long as c + n is less than r. Intra 16x16 adds two
-figures of its own. Its first quadrant is offered 7 cycles after the setup (the plane
-parameters take five, and the quadrants follow one per cycle). ``alr_rec`` reports quadrant 1,
-which holds the right column, 30 cycles after taking quadrant 0, and its coefficient writer
-takes 8 cycles per committed block, so the other quadrants are reported 8 cycles apart.
+candidates is decided at S + a + c + n - 1, and its decision is taken by ``alr_rec`` at
+S + a + c + n. A result that is still undecided when it reaches its entry in ``alr_rec``
+commits in the cycle after the decision and is reported one cycle later, so candidate 0 is
+held up by its decision when n is 4. Intra 16x16 adds two figures of its own. Its first
+quadrant is offered 7 cycles after the setup (the plane parameters take five, and the
+quadrants follow one per cycle), and ``alr_rec`` reports quadrant 1, which holds the right
+column, 23 cycles after taking quadrant 0 and the other quadrants in the next three cycles.
+Every committed block takes 8 cycles of the coefficient writer.
 
 ========================================= =========== ===============================================
 Case                                      Cycles      Derivation
 ========================================= =========== ===============================================
-Round trip, candidate 0 wins              15          a + r
-Round trip, candidate i wins (i = 1 to 3) 22 to 24    a + i + c + 1 + r
-Intra 8x8 in the interlace                30 to 48    two round trips per macroblock
-Intra 8x8 alone                           60 to 96    four round trips in series, 96 when the
+Round trip, candidate 0 wins              14 or 15    a + r, or a + c + n + 2 = 15 when n = 4
+Round trip, candidate i wins (i = 1 to 3) 20 to 22    a + i + c + 1 + r
+Intra 8x8 in the interlace                28 to 44    two round trips per macroblock
+Intra 8x8 alone                           56 to 88    four round trips in series, 88 when the
                                                       fourth candidate wins every block
-Intra 16x16 to the next block 0           37          7 + 30, quadrant 1 reported
-Intra 16x16 to the next Intra 16x16       45          37 + 8, quadrant 3 reported
-Intra 16x16 and Intra 8x8 alternating     113 to 140  per pair: 37 + 31 until the writer takes block
-                                                      0 of the Intra 8x8 macroblock, then three
-                                                      round trips
-First macroblock after the loop ran empty 70 to 106   from the setup of block 0 to the record: four
-                                                      round trips, then at most 10 cycles for its
-                                                      last eight words, the written report and the
-                                                      record
-Last macroblock of a row, slice or frame  30 to 48    interlaced with the first of the next, which
+Intra 16x16 to the next block 0           30          7 + 23, quadrant 1 reported
+Intra 16x16 to the next Intra 16x16       31, 32      30 + 1, quadrant 3 reported. A run of Intra
+                                                      16x16 macroblocks is bound by the writer at
+                                                      4 x 8 = 32 per macroblock
+Intra 16x16 and Intra 8x8 alternating     86 to 118   per pair: 30, then four round trips of the
+                                                      Intra 8x8 macroblock alone
+First macroblock after the loop ran empty 66 to 102   from the setup of block 0 to the record: four
+                                                      round trips, up to 4 cycles while the next
+                                                      macroblock's block 0 issues its candidates, and
+                                                      at most 10 cycles for the last eight words, the
+                                                      written report and the record
+Last macroblock of a row, slice or frame  28 to 44    interlaced with the first of the next, which
                                                       reads nothing of it
-Last macroblock of the queue              70 to 106   as the first after an empty loop
+Last macroblock of the queue              66 to 102   as the first after an empty loop
 ========================================= =========== ===============================================
 
-A frame that alternates the two types therefore averages 56.5 to 70 cycles per macroblock. It
-meets the 64 of the specification when the round trips of blocks 1 to 3 of its Intra 8x8
-macroblocks average at most 20 cycles, which holds when no more than about half of those
-blocks are won by a later candidate. The round trip of block 0 is hidden behind the writer.
-When two blocks become ready in the same cycle, the second is set up after the candidate issue
-of the first, up to four cycles later. A port cycle taken by another transfer, a commit that
-waits for the coefficient writer and a top-line commit that waits for ``alr_nbr`` also add to
-these figures.
+The fourth candidate's round trip after three restarts is 22 cycles, within the 24 that the
+loop allows, and a + c + r is 18. A frame that alternates the two types averages 43 to 59
+cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
+first macroblock after an empty loop and the last of the queue can exceed 96, by up to 6
+cycles, and only when the fourth candidate wins every one of their blocks. When two blocks
+become ready in the same cycle, the second is set up after the candidate issue of the first,
+up to four cycles later. A port cycle taken by another transfer and a top-line commit that
+waits for ``alr_nbr`` also add to these figures.
 
 Measured cycles
 ---------------
@@ -328,34 +334,38 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            54.3        68          26.7            52.7
-vramp 16x48       22   3            61.0        101         53.0            60.0
-diagonal 48x32    27   6            47.2        65          41.4            47.2
-uniform 32x32     37   4            58.0        68          19.0            56.3
-gaussian 32x16    51   2            53.0        53          6.0             53.0
-edges 48x48       22   9            56.0        81          39.2            56.0
-flat128 32x32     27   4            58.0        68          19.0            56.3
-quadrants 64x64   51   16           55.7        80          38.9            55.7
-quadrants 64x64   37   16           56.6        80          40.5            56.6
-checker 32x32     12   4            58.0        68          19.0            56.3
-vramp 32x48       37   6            74.0        92          39.8            73.2
-diagonal 50x38    22   12           45.4        67          42.7            45.4
-testsrc2 64x48    27   12           52.3        76          45.9            52.3
-mandelbrot 64x64  0    16           45.7        65          43.7            45.7
-smptebars 80x48   30   15           50.3        62          40.0            50.3
-alternate 64x32   37   8            67.6        79          51.0            67.6
-alternate 48x48   22   9            66.9        80          49.2            66.9
-testsrc2 64x48    12   12           56.5        76          37.5            56.5
-edges 48x48       22   9            54.1        62          31.2            54.1
-quadrants 64x64   12   16           53.0        53          35.7            53.0
+hramp 32x32       12   4            43.3        60          23.3            42.0
+vramp 16x48       22   3            46.5        82          42.0            45.5
+diagonal 48x32    27   6            40.0        51          32.8            40.0
+uniform 32x32     37   4            34.0        38          15.3            34.0
+gaussian 32x16    51   2            32.0        32          3.0             32.0
+edges 48x48       22   9            37.9        54          29.1            37.9
+flat128 32x32     27   4            34.0        38          15.3            34.0
+quadrants 64x64   51   16           36.2        54          29.3            36.2
+quadrants 64x64   37   16           38.8        54          33.2            38.8
+checker 32x32     12   4            34.0        38          15.3            34.0
+vramp 32x48       37   6            54.4        55          34.0            54.4
+diagonal 50x38    22   12           33.2        48          31.5            33.2
+testsrc2 64x48    27   12           34.4        54          32.4            34.4
+mandelbrot 64x64  0    16           34.9        51          33.2            34.9
+smptebars 80x48   30   15           37.6        54          31.8            37.6
+alternate 64x32   37   8            46.0        54          37.6            46.0
+alternate 48x48   22   9            45.8        54          36.9            45.8
+testsrc2 64x48    12   12           34.5        54          26.2            34.5
+edges 48x48       22   9            34.8        54          20.9            34.8
+quadrants 64x64   12   16           32.0        32          25.9            32.0
 ================= ==== ============ =========== =========== =============== ===============
 
 The last three frames are coded as reduced macroblocks from macroblock 5, 4 and 0 on. An Intra
-8x8 block takes 24.9 cycles on average from its setup to its commit report and 61 at most. Over
-the whole test the candidates won 637, 249, 96 and 33 blocks in rank order, and 2,584 runs were
-of later candidates. ``alr_rec`` is enabled in every cycle of the loop time,
-because a block is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd``
-is enabled for 19.0 to 51.0 cycles per macroblock and ``alr_rec`` for 56.3 to 73.2.
+8x8 block takes 17.4 cycles on average from its setup to its commit report and 29 at most. Over
+the whole test the candidates won 637, 249, 98 and 33 blocks in rank order, and 406 runs were
+restarts on later candidates. A run of the test with a temporary trace of every commit in the
+testbench gave shortest round trips of 14 cycles for candidate 0 (15 with four candidates) and
+20, 21 and 22 cycles for candidates 1, 2 and 3, as in the budget, and reported quadrant 1 of
+every Intra 16x16 macroblock 30 cycles after its setup when nothing else was in flight.
+``alr_rec`` is enabled in nearly every cycle of the loop time, because a block is in its
+pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for 15.3 to 37.6
+cycles per macroblock and ``alr_rec`` for 34.0 to 54.4.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
 encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
@@ -364,29 +374,21 @@ Verification, Measurements.
 ================ ==== ========== ========== =========== ============== =============== ========
 Frame            QP   Loop avg   Loop max   Slot wait   ``alr_fd`` on  ``alr_rec`` on  Bound
 ================ ==== ========== ========== =========== ============== =============== ========
-textured         22   61.1       98         2,894       48.1           60.0            pixel
-mixed            27   60.3       106        3,101       47.1           58.1            entropy
-diagonal         51   54.1       73         646         40.6           53.5            pixel
-quadrants        37   58.2       81         2,884       42.1           56.3            entropy
-mandelbrot       37   56.1       91         0           45.6           56.1            pixel
-edges            12   60.2       105        6,004       46.9           57.7            entropy
-bars             22   64.7       99         3,980       52.0           64.0            entropy
-alternating      22   74.8       99         2,671       56.7           73.0            entropy
-narrow (64)      27   202.8      791        446         56.7           68.1            entropy
+textured         22   43.0       81         3,441       40.4           42.3            pixel
+mixed            27   45.7       85         3,334       38.1           43.3            entropy
+diagonal         51   34.4       65         1,147       32.5           33.9            pixel
+quadrants        37   39.9       65         3,485       33.8           38.2            entropy
+mandelbrot       37   37.4       65         34          35.1           37.1            pixel
+edges            12   45.6       85         7,492       37.8           43.3            entropy
+bars             22   46.1       87         3,915       39.2           44.5            entropy
+alternating      22   57.6       83         3,445       43.4           55.7            entropy
+narrow (64)      27   204.5      802        307         48.4           49.9            entropy
 ================ ==== ========== ========== =========== ============== =============== ========
 
-Over the frames 256 pixels wide the loop averages 61.2 cycles per macroblock, within the 64 of
-the specification, with a maximum of 106 against 96. By the schedule the longest interval
-falls to the first macroblock after the loop ran empty, which issues blocks 0 and 1 alone and
-leaves after the last eight coefficient words of its block 3, so it takes four round trips and
-the writer's tail even when its partner follows (up to 96 + 10 cycles). Which macroblocks
-reach 106 was not traced. The frame alternating the types averages 74.8 against 64. Its Intra
-8x8 macroblocks have no partner, and the four quadrant commits of the Intra 16x16 macroblock
-before each of them keep the coefficient writer busy for 32 cycles, so the commit of its block
-0 waits for the writer. At QP 37 ``alr_fd`` is enabled 43.8 cycles per macroblock, within the 44 asked for,
-and ``alr_rec`` 56.2. ``alr_rec`` holds a block in its pipeline or its writer through almost
-the whole loop time, so its enabled cycles follow the loop time and stay above 44 as long as
-the loop needs more than that. The narrow frame is bound by the read port, and its loop time
+Over the frames 256 pixels wide the loop averages 43.7 cycles per macroblock with a maximum of
+87, within the 64 and 96 of the specification, and the frame alternating the types averages
+57.6 against 64. At QP 37 ``alr_fd`` is enabled 34.4 cycles per macroblock, within the 44 asked
+for, and ``alr_rec`` 37.7. The narrow frame is bound by the read port, and its loop time
 includes the wait for each row.
 
 Clock gating
@@ -437,6 +439,8 @@ Assertion                      Checks
 ``a_restart_at_once``          A cost that makes its candidate the cheapest so far loads the restart in
                                its own cycle whenever the port is free
 ``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
+``a_start_bound``              The next block of the oldest open macroblock is set up within 42 cycles
+                               in which the port is free of having every block it reads committed
 ``a_issue_free``               References never arrive while another block's candidates are issued
 ``a_refs_expected``            The reference filter stays in step with the setups
 ``a_cost_expected``            No cost arrives without an issued candidate
@@ -461,26 +465,26 @@ Assertion                      Checks
 
 The SymbiYosys job ``dv/formal/fd/fd_sched.sby`` checks ``alr_fd_sched`` with the datapath
 reduced to its latencies (references three cycles after a setup, Intra 16x16 parameters five,
-a cost nine cycles after its candidate). The intake is modelled by its entry ring, costs are
-3 bits wide so that ties are common, and ``alr_rec`` is a free environment that commits decided
-blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order 1, 3, 0, 2).
-The port, the coefficient slots, the commits and the written reports may each keep the
-scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard. With
-every candidate sent as a run, a block needs up to five port transfers before its decision,
-and with the port free only every third cycle the 36-cycle bound holds only because the older
-block goes first. Served slot 0 first, ``bound_any`` finds a block decided after 37 cycles at
-step 43.
+a cost six cycles after its candidate). The intake is modelled by its entry ring, costs are 3
+bits wide so that ties and restarts are common, and ``alr_rec`` is a free environment that
+commits decided blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order
+1, 3, 0, 2). The port, the coefficient slots, the commits and the written reports may each
+keep the scheduler waiting for at most two cycles in a row. The checker keeps its own
+scoreboard of commits, costs and runs.
 
-The job has four tasks, all bounded model checks with ``smtbmc bitwuzla``, and all four
-passed on this tree.
+The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``.
 
 =================== ======= =========================================================================
 Task                Depth   Property
 =================== ======= =========================================================================
 ``safety``          36      Every setup reads only committed blocks, with the table above. Every
-                            decision follows every run of its block and names the candidate with
-                            the lowest cost of the block, the earliest on a tie, after every cost
-                            came in
+                            decision names the candidate with the lowest cost of the block, the
+                            earliest on a tie, after every cost came in, and that candidate is the
+                            last run sent for the block
+``restart``         30      Every run is candidate 0 or a costed candidate cheaper than every
+                            earlier one of its block, and a cost that makes its candidate the
+                            cheapest so far loads the restart in its own cycle whenever the port is
+                            free
 ``bound_any``       52      A block is decided within 36 cycles of its setup, and the next block of
                             the oldest open macroblock is set up within 42 cycles of having every
                             block it reads committed
@@ -530,7 +534,7 @@ is in ``alr_rec``, and the frames after it must still match the model.
 
 The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
 setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to
-write its last coefficient word within 400 cycles of opening when nothing stalls (201 at most
+write its last coefficient word within 400 cycles of opening when nothing stalls (158 at most
 in the last run), and ``a_decided_in_time`` requires that ``alr_rec`` never holds an undecided
 block in its output stage. The last run checked 528 macroblocks with their reconstruction
-and 3,593 candidate costs without a mismatch.
+and 3,601 candidate costs without a mismatch.
