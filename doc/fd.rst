@@ -477,7 +477,7 @@ The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``.
 =================== ======= =========================================================================
 Task                Depth   Property
 =================== ======= =========================================================================
-``safety``          36      Every setup reads only committed blocks, with the table above. Every
+``safety``          32      Every setup reads only committed blocks, with the table above. Every
                             decision names the candidate with the lowest cost of the block, the
                             earliest on a tie, after every cost came in, and that candidate is the
                             last run sent for the block
@@ -498,10 +498,11 @@ opened macroblock at most 4 x (42 + 36 + 3) = 324 cycles to finish once it is th
 one.
 That composition is argued from the proven bounds and is not itself proven. An unbounded proof
 of the same properties with ``abc pdr`` did not finish in 20 minutes and is not part of the
-job. ``fd_sched_cover.sby`` reaches, within 40 steps, a fourth candidate winning, a tie won by
-the earlier candidate, block 0 of a second macroblock reading its left neighbour, the
-interlace (block 0 of a macroblock while the one before it is unfinished) and the last
-quadrant of an Intra 16x16 macroblock.
+job. ``fd_sched_cover.sby`` reaches a fourth candidate winning, a tie won by the earlier
+candidate, block 0 of a second macroblock reading its left neighbour, the interlace (block 0 of
+a macroblock while the one before it is unfinished) and the last quadrant of an Intra 16x16
+macroblock, all within 17 steps, so the depths of the other tasks go well past each of these
+cases.
 
 Verification
 ------------

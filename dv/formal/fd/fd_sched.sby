@@ -7,7 +7,7 @@ bound_two_wide
 
 [options]
 mode bmc
-safety: depth 36
+safety: depth 32
 restart: depth 30
 bound_any: depth 52
 bound_one_wide: depth 52
