@@ -118,10 +118,13 @@ because it keeps the top-line commits in address order as ``alr_nbr`` requires. 
 Each cycle the next block of each open macroblock is checked. When both are ready, the
 macroblock not picked last goes first, which gives the nominal order k.0, (k-1).2, k.1,
 (k-1).3, (k+1).0, k.2. When only one is ready it is issued. The older macroblock never depends
-on the newer one, so the loop always makes progress. A macroblock whose partner is not loaded
-(the last of a row, slice or frame, a narrow frame, or a next macroblock that ``alr_cd`` has
-not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one simply issue their
-blocks alone.
+on the newer one, so the loop always makes progress. The first macroblock of a row, of a
+slice or of the next frame has no left neighbour A, so its block 0 is ready at once and it
+interlaces with the last macroblock before it like any other pair. Only its block 3 waits for
+that macroblock's block 3, which keeps the top-line commits in address order. A macroblock
+whose partner is not loaded (the last of the queue, a narrow frame, or a next macroblock that
+``alr_cd`` has not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one issue
+their blocks alone.
 
 Block slots
 ~~~~~~~~~~~
@@ -501,8 +504,8 @@ That composition is argued from the proven bounds and is not itself proven. An u
 of the same properties with ``abc pdr`` did not finish in 20 minutes and is not part of the
 job. ``fd_sched_cover.sby`` reaches a fourth candidate winning, a tie won by the earlier
 candidate, block 0 of a second macroblock reading its left neighbour, the interlace (block 0 of
-a macroblock while the one before it is unfinished) and the last quadrant of an Intra 16x16
-macroblock, all within 17 steps, so the depths of the other tasks go well past each of these
+a macroblock while the one before it is unfinished), the same for a macroblock without a left
+neighbour, and the last quadrant of an Intra 16x16 macroblock, all within 17 steps, so the depths of the other tasks go well past each of these
 cases.
 
 Verification

@@ -536,6 +536,8 @@ module fv_fd_sched
       cover (setup && !setup_i16 && (setup_blk == 2'd0) && tag_avail_a_r[setup_tag] && (opens_r >= 8'd2));
       cover (load_quad && (load_index == 2'd3));
       cover (setup && (setup_blk == 2'd0) && !setup_i16 && (finished_r + 8'd1 < opens_r));
+      cover (setup && (setup_blk == 2'd0) && !setup_i16 && !tag_avail_a_r[setup_tag]
+             && (finished_r + 8'd1 < opens_r) && (opens_r >= 8'd2));
     end
   end
 
