@@ -312,7 +312,7 @@ First macroblock after the loop ran empty 66 to 102   from the setup of block 0 
                                                       at most 10 cycles for the last eight words, the
                                                       written report and the record
 Last macroblock of a row, slice or frame  28 to 44    interlaced with the first of the next, which
-                                                      reads nothing of it
+                                                      reads nothing of it, once that one is loaded
 Last macroblock of the queue              66 to 102   as the first after an empty loop
 ========================================= =========== ===============================================
 
