@@ -306,21 +306,24 @@ Intra 16x16 to the next Intra 16x16       31, 32      30 + 1, quadrant 3 reporte
                                                       4 x 8 = 32 per macroblock
 Intra 16x16 and Intra 8x8 alternating     86 to 118   per pair: 30, then four round trips of the
                                                       Intra 8x8 macroblock alone
-First macroblock after the loop ran empty 66 to 102   from the setup of block 0 to the record: four
+First macroblock after the loop ran empty 65 to 110   from the setup of block 0 to the record: four
                                                       round trips, up to 4 cycles while the next
-                                                      macroblock's block 0 issues its candidates, and
-                                                      at most 10 cycles for the last eight words, the
-                                                      written report and the record
+                                                      macroblock's block 0 issues its candidates, 9
+                                                      cycles for the last eight words, the written
+                                                      report and the record, and up to 8 more while
+                                                      the writer finishes a block of the next
+                                                      macroblock
 Last macroblock of a row, slice or frame  28 to 44    interlaced with the first of the next, which
                                                       reads nothing of it, once that one is loaded
-Last macroblock of the queue              66 to 102   as the first after an empty loop
+Last macroblock of the queue              65 to 97    four round trips and 9 cycles for the last
+                                                      eight words, the written report and the record
 ========================================= =========== ===============================================
 
 The fourth candidate's round trip after three restarts is 22 cycles, within the 24 that the
 loop allows, and a + c + r is 18. A frame that alternates the two types averages 43 to 59
 cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
-first macroblock after an empty loop and the last of the queue can exceed 96, by up to 6
-cycles, and only when the fourth candidate wins every one of their blocks. When two blocks
+first macroblock after an empty loop and the last of the queue can exceed 96, by up to 14 and
+1 cycles, and only when later candidates win nearly every one of their blocks. When two blocks
 become ready in the same cycle, the second is set up after the candidate issue of the first,
 up to four cycles later. A port cycle taken by another transfer and a top-line commit that
 waits for ``alr_nbr`` also add to these figures.
