@@ -3,9 +3,10 @@ Reconstruction
 
 ``alr_rec`` transforms, quantizes and reconstructs the luma blocks that ``alr_fd`` hands it,
 writes the levels and the reconstructed samples of committed blocks into the coefficient buffer
-and commits the bottom line of every macroblock to ``alr_nbr``. Its datapath takes one 8x8 block per cycle, 64 samples
-wide, so a block that enters it is reconstructed a fixed 14 cycles later whatever else is in
-flight. The unit runs on its own gated clock, enabled by ``o_busy``.
+and commits the bottom line of every macroblock to ``alr_nbr``. Its datapath takes one 8x8 block per
+cycle, 64 samples wide, in seven stages. A run accepted in cycle T whose decision is present is
+reported committed in cycle T + 8, whatever else is in flight, so the reconstruction time r of
+the loop budget is 8 cycles. The unit runs on its own gated clock, enabled by ``o_busy``.
 
 Transforms and quantization follow the Encoding rules (forward transforms, quantization) and the
 inverse path follows the standard (clauses 8.5.10 to 8.5.15) with flat weights, so the
@@ -14,11 +15,11 @@ reconstruction equals a decoder's picture before deblocking.
 ======================== ==================================================================
 Module                   Contents
 ======================== ==================================================================
-``alr_rec``              Input, run table, pipeline control, Intra 16x16 sequencing, output
-                         stage, coefficient and reconstruction writer, top-line commit
-``alr_rec_fwd``          Residual and forward 8x8 or 4x4 transform, magnitude and sign
+``alr_rec``              Input, run table, pipeline control, Intra 16x16 sequencing, result
+                         entries, coefficient and reconstruction writer, top-line commit
+``alr_rec_fwd``          Residual and forward 8x8 or 4x4 transform
 ``alr_rec_quant``        Dead-zone quantizer for 8x8 and 4x4 AC coefficients
-``alr_rec_dequant``      Signed levels and scaling
+``alr_rec_dequant``      Scaling of the signed levels
 ``alr_rec_inv``          Inverse 8x8 or 4x4 transform, DC insertion and reconstruction
 ``alr_rec_dc``           Intra 16x16 DC Hadamard, its quantizer and its inverse path
 ``alr_rec_pkg``          Multiplier, scale and offset tables, zig-zag scans, widths
@@ -49,10 +50,12 @@ Blocks and runs
 
 A transfer on the block port is either a run (``REC_RUN``), which carries the source and the
 prediction of one candidate of one block, or a decision (``REC_COMMIT``), which names a block
-and the rank of its winner. In the loop every candidate of a block arrives as a run, in rank
-order, ahead of the decision. A run with ``final_run`` set is its block's winner already, and
-no decision follows it. A run is accepted only when the pipeline advances, and a decision is
-accepted in any cycle.
+and the rank of its winner. In the loop the runs of an Intra 8x8 block are candidate 0, sent as
+soon as it is predicted, and then only candidates whose cost is strictly lower than that of
+every earlier one, in increasing rank. Each of those later runs is a restart. The decision
+follows the runs and always names the last run sent for the block. A run with ``final_run``
+set is its block's winner already, and no decision follows it. A run is accepted only when the
+pipeline advances, and a decision is accepted in any cycle.
 
 =================== ===========================================================================
 ``rec_blk_t`` field Meaning
@@ -70,14 +73,21 @@ accepted in any cycle.
 ``src``, ``pred``   8x8 source and prediction, ``[y][x]`` with (0, 0) in the low byte
 =================== ===========================================================================
 
-Every accepted run gets the next value of a 5-bit run id. The run table records the id of the
-latest run of each tag, block and rank, and for each tag and block whether it is decided and
-which rank won. A run clears the decided flag unless it is final, and a final run or a
-decision sets it with its rank. When a result reaches the output stage, it is dropped if its
-id is no longer the latest of its block and rank, or if its block is decided for another rank.
-It waits if its block is not decided yet. Otherwise it commits. A loser's
-levels and pixels therefore never leave the unit. Ids are reused after 32 runs, which is safe
-because at most 16 runs are in flight.
+Every accepted run gets the next value of a 5-bit run id. The run table records, for each tag
+and block, the id of the latest run and whether the block is decided. A run clears the decided
+flag unless it is final, and a final run or a decision sets it. The restart rule follows from
+the table:
+
+- A later run of a block supersedes every earlier run of that block. An earlier result is
+  dropped as soon as the later run has been accepted, in the last pipeline stage or in a
+  result entry, so no loser waits for a decision or for the writer.
+- A result commits when it is the latest run of its block and its block is decided. A result
+  whose block is not decided yet waits in a result entry.
+
+The rank named by a decision is not used, because it always equals that of the block's last
+run (``a_decision_last`` checks this). A loser's levels and pixels therefore never leave the
+unit. Ids are reused after 32 runs, which is safe because at most 13 runs are in the pipeline
+and the entries.
 
 A commit does three things in the same cycle. It reports the block to ``alr_fd`` with its
 right column, bottom row and nonzero flag, it loads the writer with the block's eight
@@ -103,54 +113,66 @@ word of the macroblock's last block, at least eight cycles after that block's co
 Pipeline
 --------
 
-The pipeline advances as a whole. It stalls only while the output stage holds a result that
-cannot leave: an undecided block, a busy coefficient writer, or a top-line commit that
-``alr_nbr`` has not taken. Every stage register loads only when the stage before it holds a
-valid block.
-
-A run reaches the output stage 15 advances after it is accepted. In the loop the last cost of
-a block is known at most 10 cycles after its first run is offered. Its decision then waits
-only for a free port and for the block's own runs, and at most seven runs (three of its own
-block and four of the other block slot) stand before it, each taken by one advance. The
-decision is therefore taken long before the first result of its block has made 15 advances.
-The output stage never waits on an undecided block, and a run is never held out by a stall
-that only its own block's decision could end. The loop test asserts this (``a_decided_in_time``). The wait on an
-undecided block remains for other senders, such as the unit test.
+The pipeline advances as a whole. It stalls only when the result in its last stage has
+nowhere to go, which needs all six result entries taken. Every stage register loads only when
+the stage before it holds a valid block.
 
 ====== ==================== =========================================================================
 Stage  Module               Work
 ====== ==================== =========================================================================
-1      ``alr_rec_fwd``      Residual, first butterfly level of every row
-2                           Second row level
-3                           Row outputs, first column level
-4                           Second column level
-5                           Column outputs, magnitude and sign of every coefficient
-6      ``alr_rec_quant``    Magnitude times MF
-7                           Rounding offset and shift, level magnitude
-8      ``alr_rec_dequant``  Signed level, magnitude times normAdjust
-9                           Sign, rounding and shift, scaled coefficient
-10     ``alr_rec_inv``      First inverse level of every row, DC insertion for Intra 16x16
-11                          Row outputs
-12                          First inverse level of every column
-13                          Column outputs
-14                          ``(x + 32) >> 6`` plus prediction, clipped to 0..255
-15     ``alr_rec``          Output stage, commit
+1      ``alr_rec_fwd``      Residual, the first two butterfly levels of every row
+2                           Last row level, the whole column transform, coefficients
+3      ``alr_rec_quant``    Coefficient times MF, signed
+4                           Rounding offset chosen by the sign of the product, arithmetic shift,
+                            signed level
+5      ``alr_rec_dequant``  Level times normAdjust plus the rounding term, shift, scaled coefficient
+6      ``alr_rec_inv``      DC insertion for Intra 16x16, the whole row transform
+7                           The whole column transform. ``(x + 32) >> 6`` plus prediction, clipped
+                            to 0..255, is formed from these registers on the way out
 ====== ==================== =========================================================================
 
-Each butterfly stage holds at most two carry-propagate additions, and each multiplier (15 by
-15 bits in the quantizer, 15 by 6 bits in the dequantizer) has a stage of its own, which keeps
-every stage within one 533 MHz cycle at the slow corner. The 4x4 transforms of an Intra 16x16
-quadrant use the same stages, two 4-point butterflies side by side in every row and column.
-The prediction travels with the block through stages 1 to 9 and inside ``alr_rec_inv``.
+The quantizer and the dequantizer take their constants (MF, the offset ``floor(2^q / 3)`` and
+``2^q - 1`` minus that offset, normAdjust, the rounding term and both shift amounts) from
+registers loaded one stage ahead, so each multiply starts from registers only. The offset for
+a negative product is ``2^q - 1 - f``. An arithmetic shift then rounds its magnitude exactly
+like that of a positive product, so no negation follows the shift. The 4x4 transforms of an
+Intra 16x16 quadrant use the same stages, two 4-point butterflies side by side in every row and
+column. The prediction travels with the block through stages 1 to 7.
 
 ================== ======= ==================================================================
 Value              Bits    Bound
 ================== ======= ==================================================================
 Coefficient        16      Below 16,320 in magnitude for residuals of 255
+Product            31      Below 2^29 in magnitude
 Level              16      Below 2^14 in magnitude at QP 0
 Scaled coefficient 18      About 64,000 at most for a 4x4 AC coefficient at QP 51
 Inverse transform  26      Conforming streams stay within 16 bits
 ================== ======= ==================================================================
+
+Timing of a run
+~~~~~~~~~~~~~~~
+
+================================================ ==========
+Event, for a run accepted in cycle T             Cycle
+================================================ ==========
+Result in stage 7, committed if decided          T + 7
+Commit report on ``o_done``                      T + 8
+================================================ ==========
+
+A result that waits for its decision moves into an entry, commits in the cycle after the
+decision is accepted and is reported one cycle later. The commit of the last block of a macroblock also waits while an
+earlier top-line commit has not been taken by ``alr_nbr``. Nothing else delays a commit.
+
+Result entries
+~~~~~~~~~~~~~~
+
+Six entries hold results between the pipeline and the writer. A result in stage 7 that is not
+superseded moves into the lowest free entry, with its coefficient words already in buffer
+order, its nonzero flag and its 64 reconstructed samples. An entry is held until its block is
+decided and then queued for the writer. Each cycle the oldest held entry that may commit does
+so. When none does, a decided result in stage 7 commits as it enters its entry, which goes
+straight to the queue. An entry is freed when its result is dropped or when
+the writer has sent its last word, and a freed entry can be taken again in the same cycle.
 
 Intra 16x16
 -----------
@@ -159,26 +181,30 @@ An Intra 16x16 macroblock arrives as four final runs, quadrants 0 to 3 on consec
 transfers of one tag, and is reconstructed in two passes. In the first pass each quadrant is
 transformed as four 4x4 blocks and quantized with the 4x4 AC constants. The levels and the
 prediction go to a store of four quadrants, and the four DC coefficients go to a 4x4 matrix by
-block position. When quadrant 3 leaves stage 5, the DC path starts. Input is held while an
+block position. When quadrant 3 leaves stage 2, the DC path starts. Input is held while an
 Intra 16x16 macroblock is in the unit, from its first quadrant until its last quadrant has
-entered the second pass.
+entered the second pass, and the first quadrant also waits while more than three blocks wait
+for the writer (see Coefficient words).
 
 ======= =================================================================================
 Stage   DC path
 ======= =================================================================================
-1, 2    Hadamard transform of the rows, then of the columns
-3       Halving, magnitude and sign
-4, 5    Multiply by MF, add ``2 * floor(2^(15 + e) / 3)`` and shift by ``16 + e``
-6       Signed DC levels
-7, 8    Inverse Hadamard transform of the levels
-9, 10   Scaling with normAdjust(m, 0, 0) and the DC rounding of clause 8.5.10
+1       Hadamard transform of the rows and the columns, halving
+2       Multiply by MF, signed
+3       Add ``2 * floor(2^(15 + e) / 3)``, or for a negative product ``2^q - 1`` minus
+        that, and shift arithmetically by ``q = 16 + e``, signed DC levels
+4       Inverse Hadamard transform of the levels
+5       Scaling with normAdjust(m, 0, 0) and the DC rounding of clause 8.5.10
 ======= =================================================================================
 
-In the second pass the stored quadrants enter the pipeline at stage 8, one per cycle, each with
-its four DC values, which replace the dequantized DC positions at stage 10, and its four DC
+The second pass starts in the cycle in which the DC path delivers its result.
+
+In the second pass the stored quadrants enter the pipeline at stage 5, one per cycle, each with
+its four DC values, which replace the dequantized DC positions at stage 6, and its four DC
 list entries, which go into the coefficient words. They enter in the order 1, 3, 0, 2 and
-commit in that order, so the right column of the macroblock is committed first and the next
-macroblock's blocks 0 and 2 can start 16 cycles earlier than in raster order. The quadrant
+commit in that order in consecutive cycles, so the right column of the macroblock is committed
+first and the next macroblock's blocks 0 and 2 can start two cycles earlier than in raster
+order. The dequantizer takes the constants of the second pass while the DC path runs. The quadrant
 to inject is kept in a register (``inject_quad_r``), so the order costs nothing in front of
 the dequantizer multiply. Quadrant 2 is the last and carries the top-line commit.
 
@@ -189,9 +215,15 @@ A committed block is written as words ``8 * blk`` to ``8 * blk + 7`` of its slot
 cycle, in the layout of the coefficient buffer (see Pipeline and unit interfaces, Coefficient
 buffer). For an 8x8 block word ``w`` holds zig-zag positions ``8w`` to ``8w + 7``. For a
 quadrant, words ``2s`` and ``2s + 1`` hold 4x4 block ``4 * blk + s``, with its DC list entry at
-position 0 and its AC levels at zig-zag positions 1 to 15. A commit waits while the writer is
-busy, except in the writer's last cycle. Four commits of one macroblock therefore take at least
-32 cycles of writes.
+position 0 and its AC levels at zig-zag positions 1 to 15.
+
+The writer takes the queued entries in commit order. A commit never waits for the writer,
+because the queue is the set of entries and a commit only changes an entry from held to
+queued. The writer bounds the unit to one macroblock in 32 cycles, so an Intra 16x16
+macroblock, whose four quadrants commit in consecutive cycles, is accepted only while at most
+three blocks wait for the writer. Its quadrants then find their entries free when they commit.
+When blocks arrive no faster than one every eight cycles, as in the loop, the pipeline never
+waits for an entry. Four commits of one macroblock take at least 32 cycles of writes.
 
 Reconstruction rows
 -------------------
@@ -224,11 +256,10 @@ Fine decision, Assertions and proof), which covers every row.
 Storage
 -------
 
-Everything is held in flops. The largest arrays are the Intra 16x16 level store (4,096 bits),
-its prediction store (2,048 bits), the coefficient writer (1,024 bits) and the reconstructed
-block in the output stage and in the writer (512 bits each). The pipeline
-registers hold about 40,000 bits, a third of them the prediction and the levels that travel
-with the blocks.
+Everything is held in flops. The largest arrays are the six result entries (1,536 bits of
+words and samples each), the Intra 16x16 level store (4,096 bits) and its prediction store
+(2,048 bits). The pipeline registers hold about 18,000 bits, of which the inverse transform
+takes 3,328 and the prediction and the levels that travel with the blocks take 6,656.
 
 Synthesis
 ---------
@@ -251,14 +282,18 @@ multiply.
 Abort and clock gating
 ----------------------
 
-``i_flush`` clears every valid bit, the run table, the Intra 16x16 sequencing, the writer and
-the top-line commit in one cycle. ``o_idle`` is high when every stage, the output stage, the DC
-path, the writer, the top-line commit and the report register are empty. ``o_busy`` is
-``i_blk_valid`` or not idle. No register loads freely: the stage registers, the Intra 16x16
-stores, the output stage, the writer and the report register all load only with valid
-operands. In the loop a block is in the pipeline or the writer in almost every cycle of a
-macroblock, so the unit is enabled for about the whole loop time (see Fine decision, Measured
-cycles).
+``i_flush`` clears every valid bit, the run table, the Intra 16x16 sequencing, the result
+entries, the writer queue and the top-line commit in one cycle, so a flush during a restart
+leaves no result behind. ``o_idle`` is high when every stage, the DC path, the entries, the
+top-line commit and the report register are empty. No register loads freely: the stage
+registers, the Intra 16x16 stores, the entries and the report register all load only with
+valid operands.
+
+``o_busy`` is high while a run is offered, a block is in the pipeline, an Intra 16x16
+macroblock is in progress, the writer sends a word, a report is pending, an entry commits,
+drops or is taken, or ``alr_nbr`` takes the top-line commit. A result that only waits for its
+decision keeps the clock off. The decision arrives as an offer, which turns the clock on in
+its own cycle.
 
 Assertions
 ----------
@@ -269,14 +304,18 @@ Assertion                      Checks
 ``a_blk_stable``               A stalled block offer keeps its data
 ``a_nbr_stable``               A stalled top-line commit keeps its address
 ``a_i16_final``                Every Intra 16x16 quadrant is a final run
-``a_inject_free``              A second-pass quadrant never meets a block in stage 7
+``a_inject_free``              A second-pass quadrant never meets a block in stage 4
+``a_second_pass_quiet``        No other block reaches the dequantizer while it holds the second-pass
+                               constants
 ``a_dc_single``                The DC path never starts while its last result is unused
 ``a_quant_chain``              The quantizer's valid chain agrees with the unit's own
 ``a_inv_chain``                The inverse transform's valid chain agrees with the unit's own
 ``a_valid_known``              The valid bits of every submodule are known after reset
 ``a_one_at_a_time``            The DC path never starts while it is busy
-``a_commit_once``              Only the latest run of a decided block's winning rank commits
-``a_writer_order``             A commit never overwrites words still being written
+``a_commit_once``              Only the latest run of a decided block commits
+``a_decision_last``            A decision names the rank of its block's last run
+``a_pick_one``                 At most one entry commits in a cycle
+``a_queue_bound``              The writer queue never holds more blocks than there are entries
 ``a_recon_once``               The rows of a block are written once per macroblock
 ``a_recon_before_written``     A written report follows the rows of all four blocks
 ============================== ========================================================================
@@ -292,13 +331,25 @@ both, noise at full range, small noise and zero, and 14 macroblocks are coded as
 with no residual. Intra 8x8 blocks come with one to four candidate runs, final or followed by
 a decision, and the last run is the winner. In macroblocks with an odd address the runs of a
 block carry ranks 0 to 3 and the winner is named by its rank, as in the loop. In the others
-every run carries rank 0, so a later run replaces an earlier one. Both ways of dropping a
-result are therefore exercised. The testbench checks the reconstruction of every run at stage 14, every coefficient
-word, every reconstruction row against the reconstruction of its block's last run, every
-commit report (the quadrants of an Intra 16x16 macroblock in the order 1, 3, 0, 2) and every
-top-line commit. The top-line port stalls at random, the unit runs behind its clock gate, and a
-flush and a reset arrive in the middle of a macroblock. Its last run passed with 2,762 runs,
-1,661 commits, 13,288 words and 13,288 reconstruction rows checked.
+every run carries rank 0. The testbench checks the reconstruction of every run as it enters
+stage 7, every coefficient word, every reconstruction row against the reconstruction of its
+block's last run, every commit report (the quadrants of an Intra 16x16 macroblock in the order
+1, 3, 0, 2) and every top-line commit. The top-line port stalls at random, the unit runs behind
+its clock gate, and a flush and a reset arrive in the middle of a macroblock.
+
+Two further phases follow on the same vectors:
+
+- At loop pace the first 104 macroblocks are sent again with at least eight cycles between
+  Intra 8x8 blocks and with Intra 16x16 macroblocks spaced as the loop spaces them. The
+  top-line port is always ready. Every Intra 8x8 block must be reported committed exactly 8
+  cycles after its last run was accepted, and the pipeline must never wait for an entry, so
+  no commit is held by the writer. Intra 16x16 quadrants keep four blocks queued for the writer
+  when the next block arrives.
+- A restart sends the first run of a block, waits until its result is held for the decision,
+  then sends the second run. The held result must be gone in the cycle after the second run is
+  accepted. The first time a flush follows two cycles later, and the unit must be idle at once
+  and write nothing. The second time the macroblock runs to its end and only the winner
+  commits.
 
 The unit test ``loop`` checks the unit again together with ``alr_fd`` against the reference
 model, with every candidate position winning and a flush and a reset while the run of a later

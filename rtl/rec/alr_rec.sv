@@ -328,7 +328,7 @@ module alr_rec
         end
       end
       I16_WAIT_DC: begin
-        if (dc_ready_r && (stored_r == 4'hf)) begin
+        if ((dc_ready_r || dc_valid) && (stored_r == 4'hf)) begin
           i16_state_nxt = I16_INJECT;
         end
       end
@@ -431,55 +431,64 @@ module alr_rec
   localparam int unsigned ENTRIES = OUT_ENTRIES;
 
   // entries
-  logic      [ENTRIES-1:0]                                   ent_valid_r;
-  logic      [ENTRIES-1:0]                                   ent_queued_r;
-  out_meta_t [ENTRIES-1:0]                                   ent_meta_r;
-  logic      [ENTRIES-1:0][            7:0][COEF_WORD_W-1:0] ent_words_r;
-  blk_pix_t  [ENTRIES-1:0]                                   ent_recon_r;
-  logic      [ENTRIES-1:0]                                   ent_nonzero_r;
-  logic      [ENTRIES-1:0][    ENTRIES-1:0]                  older_r;
-  logic      [ENTRIES-1:0]                                   ent_drop;
-  logic      [ENTRIES-1:0]                                   ent_ready;
-  logic      [ENTRIES-1:0]                                   ent_pick;
-  logic      [ENTRIES-1:0]                                   ent_free;
-  logic      [ENTRIES-1:0]                                   ent_last;
-  logic      [ENTRIES-1:0]                                   take_onehot;
-  logic      [ENTRY_W-1:0]                                   take_index;
-  logic      [ENTRY_W-1:0]                                   pick_index;
+  logic        [  ENTRIES-1:0]                                   ent_valid_r;
+  logic        [  ENTRIES-1:0]                                   ent_queued_r;
+  out_meta_t   [  ENTRIES-1:0]                                   ent_meta_r;
+  logic        [  ENTRIES-1:0][            7:0][COEF_WORD_W-1:0] ent_words_r;
+  blk_pix_t    [  ENTRIES-1:0]                                   ent_recon_r;
+  logic        [  ENTRIES-1:0]                                   ent_nonzero_r;
+  logic        [  ENTRIES-1:0][    ENTRIES-1:0]                  older_r;
+  logic        [  ENTRIES-1:0]                                   ent_drop;
+  logic        [  ENTRIES-1:0]                                   ent_ready;
+  logic        [  ENTRIES-1:0]                                   ent_pick;
+  logic        [  ENTRIES-1:0]                                   ent_free;
+  logic        [  ENTRIES-1:0]                                   ent_last;
+  logic        [  ENTRIES-1:0]                                   take_onehot;
+  logic        [  ENTRY_W-1:0]                                   take_index;
+  logic        [  ENTRY_W-1:0]                                   pick_index;
 
   // incoming result
-  logic                                                      out_decided;
-  logic                                                      space;
-  logic                                                      take;
-  logic      [        7:0][COEF_WORD_W-1:0]                  out_words;
-  logic                                                      out_nonzero;
+  logic                                                          out_decided;
+  logic                                                          space;
+  logic                                                          take;
+  logic        [          7:0][COEF_WORD_W-1:0]                  out_words;
+  logic                                                          out_nonzero;
 
   // commit
-  logic                                                      commit;
-  blk_pix_t                                                  commit_recon;
-  logic                                                      commit_last;
-  pix8_t                                                     commit_right;
-  pix8_t                                                     commit_bottom;
+  logic                                                          commit;
+  blk_pix_t                                                      commit_recon;
+  logic                                                          commit_direct;
+  logic        [  ENTRY_W-1:0]                                   commit_index;
+  logic        [    TAG_W-1:0]                                   commit_tag;
+  logic        [          1:0]                                   commit_blk;
+  logic                                                          commit_i16;
+  logic        [I8_MODE_W-1:0]                                   commit_mode;
+  nbr_wr_req_t                                                   commit_nbr;
+  logic                                                          commit_nonzero;
+  logic                                                          out_last;
+  logic                                                          commit_last;
+  pix8_t                                                         commit_right;
+  pix8_t                                                         commit_bottom;
 
   // writer queue of entry indexes in commit order
-  logic      [ENTRIES-1:0][    ENTRY_W-1:0]                  order_r;
-  logic      [ENTRY_W-1:0]                                   order_head_r;
-  logic      [ENTRY_W-1:0]                                   order_tail_r;
-  logic      [        2:0]                                   wr_count_r;
-  logic                                                      wr_active;
-  logic      [ENTRY_W-1:0]                                   wr_index;
-  logic                                                      wr_finish;
-  logic                                                      wr_written;
+  logic        [  ENTRIES-1:0][    ENTRY_W-1:0]                  order_r;
+  logic        [  ENTRY_W-1:0]                                   order_head_r;
+  logic        [  ENTRY_W-1:0]                                   order_tail_r;
+  logic        [          2:0]                                   wr_count_r;
+  logic                                                          wr_active;
+  logic        [  ENTRY_W-1:0]                                   wr_index;
+  logic                                                          wr_finish;
+  logic                                                          wr_written;
 
   // top-line commit
-  logic                                                      nbr_valid_r;
-  pix8_t     [   TAGS-1:0]                                   low_half_r;
-  pix8_t     [   TAGS-1:0]                                   high_half_r;
-  logic      [   TAGS-1:0][  I8_MODE_W-1:0]                  mode2_r;
-  logic      [   TAGS-1:0][  I8_MODE_W-1:0]                  mode3_r;
+  logic                                                          nbr_valid_r;
+  pix8_t       [     TAGS-1:0]                                   low_half_r;
+  pix8_t       [     TAGS-1:0]                                   high_half_r;
+  logic        [     TAGS-1:0][  I8_MODE_W-1:0]                  mode2_r;
+  logic        [     TAGS-1:0][  I8_MODE_W-1:0]                  mode3_r;
 
-  logic                                                      done_valid_r;
-  rec_done_t                                                 done_r;
+  logic                                                          done_valid_r;
+  rec_done_t                                                     done_r;
 
   function automatic logic [ENTRY_W-1:0] wrap_next(input logic [ENTRY_W-1:0] index);
     return (32'(index) == ENTRIES - 1) ? '0 : index + 1'b1;
@@ -575,9 +584,20 @@ module alr_rec
     end
   end
 
-  assign commit       = |ent_ready;
-  assign commit_recon = ent_recon_r[pick_index];
-  assign commit_last  = ent_last[pick_index];
+  // A decided result in the last stage commits on its way into an entry when no held entry
+  // commits, which saves the cycle in the entry.
+  assign out_last       = out_meta.blk == (out_meta.i16 ? 2'd2 : 2'd3);
+  assign commit_direct  = take && out_decided && !(|ent_ready) && (!out_last || !nbr_valid_r);
+  assign commit         = (|ent_ready) || commit_direct;
+  assign commit_index   = commit_direct ? take_index : pick_index;
+  assign commit_tag     = commit_direct ? out_meta.tag : ent_meta_r[pick_index].tag;
+  assign commit_blk     = commit_direct ? out_meta.blk : ent_meta_r[pick_index].blk;
+  assign commit_i16     = commit_direct ? out_meta.i16 : ent_meta_r[pick_index].i16;
+  assign commit_mode    = commit_direct ? out_meta.mode : ent_meta_r[pick_index].mode;
+  assign commit_nbr     = commit_direct ? out_meta.nbr : ent_meta_r[pick_index].nbr;
+  assign commit_nonzero = commit_direct ? out_nonzero : ent_nonzero_r[pick_index];
+  assign commit_recon   = commit_direct ? inv_recon : ent_recon_r[pick_index];
+  assign commit_last    = commit_direct ? out_last : ent_last[pick_index];
 
   always_comb begin
     for (int pos = 0; pos < 8; pos++) begin
@@ -601,7 +621,7 @@ module alr_rec
         end
         if (take_onehot[index]) begin
           ent_valid_r[index]  <= 1'b1;
-          ent_queued_r[index] <= 1'b0;
+          ent_queued_r[index] <= commit_direct;
           for (int other = 0; other < ENTRIES; other++) begin
             older_r[index][other] <= 1'b0;
             older_r[other][index] <= (other != index) && ent_valid_r[other] && !ent_free[other];
@@ -650,7 +670,7 @@ module alr_rec
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      order_r[order_tail_r] <= pick_index;
+      order_r[order_tail_r] <= commit_index;
     end
   end
 
@@ -680,25 +700,25 @@ module alr_rec
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit && (ent_meta_r[pick_index].blk == 2'd2)) begin
-      low_half_r[ent_meta_r[pick_index].tag] <= commit_bottom;
-      mode2_r[ent_meta_r[pick_index].tag]    <= ent_meta_r[pick_index].mode;
+    if (commit && (commit_blk == 2'd2)) begin
+      low_half_r[commit_tag] <= commit_bottom;
+      mode2_r[commit_tag]    <= commit_mode;
     end
-    if (commit && (ent_meta_r[pick_index].blk == 2'd3)) begin
-      high_half_r[ent_meta_r[pick_index].tag] <= commit_bottom;
-      mode3_r[ent_meta_r[pick_index].tag]     <= ent_meta_r[pick_index].mode;
+    if (commit && (commit_blk == 2'd3)) begin
+      high_half_r[commit_tag] <= commit_bottom;
+      mode3_r[commit_tag]     <= commit_mode;
     end
     if (commit && commit_last) begin
-      o_nbr_wr_req         <= ent_meta_r[pick_index].nbr;
-      o_nbr_wr_syntax.i8x8 <= !ent_meta_r[pick_index].i16;
-      if (ent_meta_r[pick_index].i16) begin
-        o_nbr_wr_data         <= {high_half_r[ent_meta_r[pick_index].tag], commit_bottom};
-        o_nbr_wr_syntax.mode2 <= ent_meta_r[pick_index].mode;
-        o_nbr_wr_syntax.mode3 <= mode3_r[ent_meta_r[pick_index].tag];
+      o_nbr_wr_req         <= commit_nbr;
+      o_nbr_wr_syntax.i8x8 <= !commit_i16;
+      if (commit_i16) begin
+        o_nbr_wr_data         <= {high_half_r[commit_tag], commit_bottom};
+        o_nbr_wr_syntax.mode2 <= commit_mode;
+        o_nbr_wr_syntax.mode3 <= mode3_r[commit_tag];
       end else begin
-        o_nbr_wr_data         <= {commit_bottom, low_half_r[ent_meta_r[pick_index].tag]};
-        o_nbr_wr_syntax.mode2 <= mode2_r[ent_meta_r[pick_index].tag];
-        o_nbr_wr_syntax.mode3 <= ent_meta_r[pick_index].mode;
+        o_nbr_wr_data         <= {commit_bottom, low_half_r[commit_tag]};
+        o_nbr_wr_syntax.mode2 <= mode2_r[commit_tag];
+        o_nbr_wr_syntax.mode3 <= commit_mode;
       end
     end
   end
@@ -717,9 +737,9 @@ module alr_rec
   always_ff @(posedge i_clk) begin
     if (commit || wr_written) begin
       done_r.commit      <= commit;
-      done_r.tag         <= ent_meta_r[pick_index].tag;
-      done_r.blk         <= ent_meta_r[pick_index].blk;
-      done_r.nonzero     <= ent_nonzero_r[pick_index];
+      done_r.tag         <= commit_tag;
+      done_r.blk         <= commit_blk;
+      done_r.nonzero     <= commit_nonzero;
       done_r.right       <= commit_right;
       done_r.bottom      <= commit_bottom;
       done_r.written     <= wr_written;
@@ -804,9 +824,9 @@ module alr_rec
 
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (latest_id_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]
-        == ent_meta_r[pick_index].id) && (ent_meta_r[pick_index].final_run
-        || decided_r[ent_meta_r[pick_index].tag][ent_meta_r[pick_index].blk]))
+    commit |-> commit_direct ? !superseded && out_decided
+        : (latest_id_r[commit_tag][commit_blk] == ent_meta_r[pick_index].id)
+          && (ent_meta_r[pick_index].final_run || decided_r[commit_tag][commit_blk]))
   else $error("commit of a superseded or undecided run");
 
   a_pick_one :

@@ -15,30 +15,31 @@ module alr_rec_dc
     output logic      [3:0][3:0][DEQ_W-1:0] o_dcy
 );
 
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned SUM_W = 18;
-  localparam int unsigned PROD_W = 29;
-  localparam int unsigned DEQ_PROD_W = 28;
+  localparam int unsigned PROD_W = 31;
+  localparam int unsigned OFFSET_W = 25;
+  localparam int unsigned SHIFT_W = 5;
 
   typedef int mat_t[4][4];
 
-  logic        [    STAGES-1:0]      valid_r;
-  logic                              zero_r;
-  logic signed [     SUM_W-1:0]      rows_r    [4] [4];
-  logic signed [     SUM_W-1:0]      full_r    [4] [4];
-  logic        [       MAG_W:0]      abs_r     [4] [4];
-  logic        [           3:0][3:0] neg_r     [3];
-  logic        [    PROD_W-1:0]      prod_r    [4] [4];
-  logic        [     MAG_W-1:0]      mag_r     [4] [4];
-  logic signed [     SUM_W-1:0]      inv_rows_r[4] [4];
-  logic signed [     SUM_W-1:0]      inv_full_r[4] [4];
-  logic signed [DEQ_PROD_W-1:0]      scaled_r  [4] [4];
-  qp_split_t                         split_r;
-  mat_t                              rows;
-  mat_t                              full;
-  mat_t                              inv_rows;
-  mat_t                              inv_full;
-
+  logic        [  STAGES-1:0] valid_r;
+  logic                       zero_r;
+  logic        [        14:0] mf_r;
+  logic        [ SHIFT_W-1:0] shift_r;
+  logic        [OFFSET_W-1:0] up_r;
+  logic        [OFFSET_W-1:0] down_r;
+  logic        [         9:0] scale_r;
+  logic        [         5:0] round_r;
+  logic        [         1:0] left_r;
+  logic        [         2:0] right_r;
+  logic signed [   SUM_W-1:0] half_r   [4][4];
+  logic signed [  PROD_W-1:0] prod_r   [4][4];
+  logic signed [   SUM_W-1:0] inv_r    [4][4];
+  mat_t                       full;
+  mat_t                       inv_full;
+  logic        [ SHIFT_W-1:0] shift;
+  logic        [OFFSET_W-1:0] offset;
 
   // c * H4 on rows, then H4 * t on columns
   function automatic mat_t hadamard_rows(input mat_t c);
@@ -65,21 +66,15 @@ module alr_rec_dc
 
   always_comb begin
     mat_t dc;
-    mat_t held;
     mat_t levels;
-    mat_t inv_held;
     for (int row = 0; row < 4; row++) begin
       for (int col = 0; col < 4; col++) begin
-        dc[row][col]       = int'(i_dc[row][col]);
-        held[row][col]     = int'(rows_r[row][col]);
-        levels[row][col]   = int'(o_level[row][col]);
-        inv_held[row][col] = int'(inv_rows_r[row][col]);
+        dc[row][col]     = int'(i_dc[row][col]);
+        levels[row][col] = int'(o_level[row][col]);
       end
     end
-    rows     = hadamard_rows(dc);
-    full     = hadamard_cols(held);
-    inv_rows = hadamard_rows(levels);
-    inv_full = hadamard_cols(inv_held);
+    full     = hadamard_cols(hadamard_rows(dc));
+    inv_full = hadamard_cols(hadamard_rows(levels));
   end
 
   always_ff @(posedge i_clk) begin
@@ -90,95 +85,67 @@ module alr_rec_dc
     end
   end
 
+  // constants of the macroblock
+  assign shift  = SHIFT_W'(16 + 32'(i_split.per));
+  assign offset = OFFSET_W'({THIRD_TABLE[i_split.per], 1'b0});
+
   always_ff @(posedge i_clk) begin
-    // forward transform
     if (i_valid) begin
-      split_r <= i_split;
       zero_r  <= i_zero;
+      mf_r    <= MF4_TABLE[i_split.rem][0];
+      shift_r <= shift;
+      up_r    <= offset;
+      down_r  <= OFFSET_W'((32'd1 << shift) - 32'd1) - offset;
+      scale_r <= {V4_TABLE[i_split.rem][0], 4'b0};
+      round_r <= (i_split.per >= 4'd6) ? 6'd0 : 6'd1 << (4'd5 - i_split.per);
+      left_r  <= (i_split.per >= 4'd6) ? 2'(i_split.per - 4'd6) : 2'd0;
+      right_r <= (i_split.per >= 4'd6) ? 3'd0 : 3'(4'd6 - i_split.per);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    // forward transform and halving
+    if (i_valid) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          rows_r[row][col] <= SUM_W'(rows[row][col]);
+          half_r[row][col] <= SUM_W'(full[row][col] >>> 1);
         end
       end
     end
+
+    // quantize, with the offset of a negative product chosen as in alr_rec_quant
     if (valid_r[0]) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          full_r[row][col] <= SUM_W'(full[row][col]);
+          prod_r[row][col] <= PROD_W'(half_r[row][col]) * $signed({1'b0, mf_r});
         end
       end
     end
     if (valid_r[1]) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          logic signed [SUM_W-1:0] half;
-          half = full_r[row][col] >>> 1;
-          neg_r[0][row][col] <= half[SUM_W-1];
-          abs_r[row][col]    <= (MAG_W + 1)'(half[SUM_W-1] ? -half : half);
-        end
-      end
-    end
-
-    // quantize
-    if (valid_r[2]) begin
-      neg_r[1] <= neg_r[0];
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          prod_r[row][col] <= PROD_W'(abs_r[row][col]) * PROD_W'(MF4_TABLE[split_r.rem][0]);
-        end
-      end
-    end
-    if (valid_r[3]) begin
-      neg_r[2] <= neg_r[1];
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          logic [PROD_W-1:0] rounded;
-          rounded = prod_r[row][col] + PROD_W'({THIRD_TABLE[split_r.per], 1'b0});
-          mag_r[row][col] <= zero_r ? '0 : MAG_W'(rounded >> (16 + 32'(split_r.per)));
-        end
-      end
-    end
-    if (valid_r[4]) begin
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          o_level[row][col] <= neg_r[2][row][col] ? -COEF_W'(mag_r[row][col])
-                                                  : COEF_W'(mag_r[row][col]);
+          logic signed [PROD_W-1:0] biased;
+          biased = prod_r[row][col] +
+              $signed({{(PROD_W - OFFSET_W) {1'b0}}, prod_r[row][col][PROD_W-1] ? down_r : up_r});
+          o_level[row][col] <= zero_r ? '0 : COEF_W'(biased >>> shift_r);
         end
       end
     end
 
     // inverse transform and scale
-    if (valid_r[5]) begin
+    if (valid_r[2]) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          inv_rows_r[row][col] <= SUM_W'(inv_rows[row][col]);
+          inv_r[row][col] <= SUM_W'(inv_full[row][col]);
         end
       end
     end
-    if (valid_r[6]) begin
+    if (valid_r[3]) begin
       for (int row = 0; row < 4; row++) begin
         for (int col = 0; col < 4; col++) begin
-          inv_full_r[row][col] <= SUM_W'(inv_full[row][col]);
-        end
-      end
-    end
-    if (valid_r[7]) begin
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          scaled_r[row][col] <= DEQ_PROD_W'(inv_full_r[row][col]) *
-              $signed({1'b0, V4_TABLE[split_r.rem][0], 4'b0});
-        end
-      end
-    end
-    if (valid_r[8]) begin
-      for (int row = 0; row < 4; row++) begin
-        for (int col = 0; col < 4; col++) begin
-          if (split_r.per >= 4'd6) begin
-            o_dcy[row][col] <= DEQ_W'(scaled_r[row][col] <<< (split_r.per - 4'd6));
-          end else begin
-            o_dcy[row][col] <= DEQ_W'((scaled_r[row][col]
-                + (DEQ_PROD_W'(1) <<< (4'd5 - split_r.per))) >>> (4'd6 - split_r.per));
-          end
+          logic signed [31:0] scaled;
+          scaled = 32'(inv_r[row][col]) * $signed({1'b0, scale_r}) + $signed({26'd0, round_r});
+          o_dcy[row][col] <= DEQ_W'((scaled <<< left_r) >>> right_r);
         end
       end
     end

@@ -3,7 +3,6 @@ package alr_rec_pkg;
 
   localparam int unsigned RUN_ID_W = 5;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned MAG_W = 15;
   localparam int unsigned DEQ_W = 18;
   localparam int unsigned INV_W = 26;
 

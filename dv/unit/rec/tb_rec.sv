@@ -429,7 +429,7 @@ module tb_rec;
   end
 
   // cycles from the acceptance of a run to its commit report, decision present and writer free
-  localparam int unsigned REC_LATENCY = 9;
+  localparam int unsigned REC_LATENCY = 8;
 
   task automatic wait_commit(time since);
     int guard = 0;
