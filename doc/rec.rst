@@ -295,6 +295,28 @@ drops or is taken, or ``alr_nbr`` takes the top-line commit. A result that only 
 decision keeps the clock off. The decision arrives as an offer, which turns the clock on in
 its own cycle.
 
+The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the unit in the whole
+encoder. The unit has one clock gate, so its enabled cycles are the cycles of ``o_busy``.
+
+================ ==== ========== =========== ==============================
+Frame            QP   Loop avg   Loop max    ``alr_rec`` enabled per MB
+================ ==== ========== =========== ==============================
+textured         22   42.0       83          40.7
+mixed            27   43.6       87          41.0
+diagonal         51   33.6       58          33.0
+quadrants        37   38.1       58          36.3
+mandelbrot       37   36.0       64          35.7
+edges            12   43.6       87          41.0
+bars             22   43.8       88          41.9
+alternating      22   55.1       85          52.2
+narrow (64)      27   208.4      835         48.8
+================ ==== ========== =========== ==============================
+
+At QP 37 the unit is enabled 36.0 cycles per macroblock, within the 44 of the specification.
+The writer alone needs 32 of them. Over the frames 256 pixels wide the loop averages 42.0
+cycles per macroblock with a maximum of 88, and the frame that alternates the types averages
+55.1. These figures were taken with the fine decision that sends only restarts.
+
 Assertions
 ----------
 

@@ -501,7 +501,7 @@ module alr_rec
   assign take        = out_valid_r && !superseded && space;
   assign out_wait    = out_valid_r && !superseded && !(decided && space);
 
-  // an undecided result moves into an entry, so the stage waits on a decision only when all are taken
+  // an undecided result moves into an entry, so the stage waits only while every entry is taken
   assign decided     = out_decided || space;
 
   always_comb begin
@@ -553,12 +553,16 @@ module alr_rec
   // entry state
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      logic held;
+      logic [TAG_W-1:0] tag;
+      logic [      1:0] blk;
+      logic             held;
+      tag = ent_meta_r[index].tag;
+      blk = ent_meta_r[index].blk;
       held = ent_valid_r[index] && !ent_queued_r[index];
-      ent_last[index] = ent_meta_r[index].blk == (ent_meta_r[index].i16 ? 2'd2 : 2'd3);
-      ent_drop[index] = held && (latest_id_r[ent_meta_r[index].tag][ent_meta_r[index].blk] != ent_meta_r[index].id);
+      ent_last[index] = blk == (ent_meta_r[index].i16 ? 2'd2 : 2'd3);
+      ent_drop[index] = held && (latest_id_r[tag][blk] != ent_meta_r[index].id);
       ent_ready[index] = held && !ent_drop[index]
-          && (ent_meta_r[index].final_run || decided_r[ent_meta_r[index].tag][ent_meta_r[index].blk])
+          && (ent_meta_r[index].final_run || decided_r[tag][blk])
           && (!ent_last[index] || !nbr_valid_r);
       ent_free[index] = !ent_valid_r[index] || ent_drop[index]
           || (wr_finish && (wr_index == ENTRY_W'(index)));

@@ -458,8 +458,9 @@ module tb_rec;
   endtask
 
   // Blocks arrive at most one every eight cycles and Intra 16x16 macroblocks follow each other
-  // as in the loop, so an Intra 16x16 macroblock leaves four blocks of words queued. Every Intra 8x8 block must report its commit exactly
-  // REC_LATENCY cycles after its last run, and the output stage must never wait.
+  // as in the loop, so an Intra 16x16 macroblock leaves four blocks of words queued. Every Intra
+  // 8x8 block must report its commit exactly REC_LATENCY cycles after its last run, and the
+  // output stage must never wait.
   task automatic paced_phase();
     paced = 1'b1;
     for (int index = 0; index < 104; index++) begin
