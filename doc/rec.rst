@@ -90,10 +90,9 @@ unit. Ids are reused after 32 runs, which is safe because at most 13 runs are in
 and the entries.
 
 A commit does three things in the same cycle. It reports the block to ``alr_fd`` with its
-right column, bottom row and nonzero flag, it loads the writer with the block's eight
-coefficient words and its 64 reconstructed samples, and for the last block of its macroblock it
-loads the top-line commit. The last
-block is block 3 of an Intra 8x8 macroblock and quadrant 2 of an Intra 16x16 one (see Intra
+right column, bottom row and nonzero flag, it queues the block's eight coefficient words and
+its 64 reconstructed samples for the writer, and for the last block of its macroblock it loads
+the top-line commit. The last block is block 3 of an Intra 8x8 macroblock and quadrant 2 of an Intra 16x16 one (see Intra
 16x16). Blocks 2 and 3 leave their bottom rows and modes in a small per-tag store for the
 top-line commit.
 

@@ -20,9 +20,7 @@ module alr_rec_dequant
   localparam int unsigned SHIFT_W = 4;
 
   logic                    valid_r;
-  logic                    small_r;
-  logic [        5:0][5:0] v8_r;
-  logic [        2:0][5:0] v4_r;
+  logic [        5:0][5:0] scale_r;
   logic [        2:0]      round_r;
   logic [SHIFT_W-1:0]      left_r;
   logic [        1:0]      right_r;
@@ -41,15 +39,12 @@ module alr_rec_dequant
 
   always_ff @(posedge i_clk) begin
     if (i_pre_load) begin
-      small_r <= i_pre_small;
       round_r <= pre_up ? 3'd0 : 3'd1 << (4'd1 - i_pre_split.per);
       left_r  <= i_pre_small ? i_pre_split.per : (pre_up ? i_pre_split.per - 4'd2 : 4'd0);
       right_r <= pre_up ? 2'd0 : 2'(4'd2 - i_pre_split.per);
       for (int cls = 0; cls < 6; cls++) begin
-        v8_r[cls] <= V8_TABLE[i_pre_split.rem][cls];
-      end
-      for (int cls = 0; cls < 3; cls++) begin
-        v4_r[cls] <= V4_TABLE[i_pre_split.rem][cls];
+        scale_r[cls] <= i_pre_small ? V4_TABLE[i_pre_split.rem][CLASS4_OF8[cls]]
+                                    : V8_TABLE[i_pre_split.rem][cls];
       end
     end
   end
@@ -60,10 +55,9 @@ module alr_rec_dequant
       o_level <= i_level;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
-          logic        [ 5:0] scale;
           logic signed [31:0] scaled;
-          scale  = small_r ? v4_r[class4(y%4, x%4)] : v8_r[class8(y, x)];
-          scaled = 32'(i_level[y][x]) * $signed({1'b0, scale}) + $signed({29'd0, round_r});
+          scaled = 32'(i_level[y][x]) * $signed({1'b0, scale_r[class8(y, x)]}) +
+              $signed({29'd0, round_r});
           o_deq[y][x] <= DEQ_W'((scaled <<< left_r) >>> right_r);
         end
       end

@@ -93,11 +93,8 @@ package alr_rec_pkg;
   };
   // verilog_format: on
 
-  function automatic int unsigned class4(input int unsigned row, input int unsigned col);
-    if ((row % 2 == 0) && (col % 2 == 0)) return 0;
-    if ((row % 2 == 1) && (col % 2 == 1)) return 1;
-    return 2;
-  endfunction
+  // every 8x8 class falls in one 4x4 class, so one table of six serves both sizes
+  localparam int unsigned CLASS4_OF8[6] = '{0, 1, 0, 2, 0, 2};
 
   function automatic int unsigned class8(input int unsigned row, input int unsigned col);
     if ((row % 4 == 0) && (col % 4 == 0)) return 0;

@@ -22,9 +22,7 @@ module alr_rec_quant
   localparam int unsigned OFFSET_W = 24;
 
   logic        [         1:0]       valid_r;
-  logic                             small_r;
-  logic        [         5:0][14:0] mf8_r;
-  logic        [         2:0][14:0] mf4_r;
+  logic        [         5:0][14:0] mf_r;
   logic        [ SHIFT_W-1:0]       shift_r;
   logic        [OFFSET_W-1:0]       up_r;
   logic        [OFFSET_W-1:0]       down_r;
@@ -50,15 +48,12 @@ module alr_rec_quant
 
   always_ff @(posedge i_clk) begin
     if (i_adv && i_pre_valid) begin
-      small_r <= i_pre_small;
       shift_r <= pre_shift;
       up_r    <= pre_offset;
       down_r  <= OFFSET_W'((32'd1 << pre_shift) - 32'd1) - pre_offset;
       for (int cls = 0; cls < 6; cls++) begin
-        mf8_r[cls] <= MF8_TABLE[i_pre_split.rem][cls];
-      end
-      for (int cls = 0; cls < 3; cls++) begin
-        mf4_r[cls] <= MF4_TABLE[i_pre_split.rem][cls];
+        mf_r[cls] <= i_pre_small ? MF4_TABLE[i_pre_split.rem][CLASS4_OF8[cls]]
+                                 : MF8_TABLE[i_pre_split.rem][cls];
       end
     end
   end
@@ -72,9 +67,7 @@ module alr_rec_quant
       zero_r    <= i_zero;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
-          logic [14:0] mf;
-          mf = small_r ? mf4_r[class4(y%4, x%4)] : mf8_r[class8(y, x)];
-          prod_r[y][x] <= PROD_W'(i_coef[y][x]) * $signed({1'b0, mf});
+          prod_r[y][x] <= PROD_W'(i_coef[y][x]) * $signed({1'b0, mf_r[class8(y, x)]});
         end
       end
     end
