@@ -277,7 +277,7 @@ Name  Cycles Interval
 a     5      Setup of an Intra 8x8 block to the offer of candidate 0 to ``alr_rec``
 c     4      Offer of a candidate to its cost (for a later candidate, the cycle in which it
              would be offered)
-r     9      Acceptance of a run by ``alr_rec`` to its commit report (see Reconstruction)
+r     8      Acceptance of a run by ``alr_rec`` to its commit report (see Reconstruction)
 ===== ====== ==================================================================================
 
 The round trip of a block runs from its setup to the setup of the next block that reads it,
@@ -286,44 +286,45 @@ is costed at S + a + i + c, and a restart on it is offered one cycle later. A bl
 candidates is decided at S + a + c + n - 1, and its decision is taken by ``alr_rec`` at
 S + a + c + n. A result that is still undecided when it reaches its entry in ``alr_rec``
 commits in the cycle after the decision and is reported one cycle later, so candidate 0 is
-held up by its decision when n is 4. Intra 16x16 adds two figures of its own. Its first
+held up by its decision when n is 3 or 4. Intra 16x16 adds two figures of its own. Its first
 quadrant is offered 7 cycles after the setup (the plane parameters take five, and the
 quadrants follow one per cycle), and ``alr_rec`` reports quadrant 1, which holds the right
-column, 23 cycles after taking quadrant 0 and the other quadrants in the next three cycles.
+column, 16 cycles after taking quadrant 0 and the other quadrants in the next three cycles.
 Every committed block takes 8 cycles of the coefficient writer.
 
 ========================================= =========== ===============================================
 Case                                      Cycles      Derivation
 ========================================= =========== ===============================================
-Round trip, candidate 0 wins              14 or 15    a + r, or a + c + n + 2 = 15 when n = 4
-Round trip, candidate i wins (i = 1 to 3) 20 to 22    a + i + c + 1 + r
-Intra 8x8 in the interlace                28 to 44    two round trips per macroblock
-Intra 8x8 alone                           56 to 88    four round trips in series, 88 when the
+Round trip, candidate 0 wins              13 to 15    a + r when n is at most 2, a + c + n + 2
+                                                      when n is 3 or 4
+Round trip, candidate i wins (i = 1 to 3) 19 to 21    a + i + c + 1 + r
+Intra 8x8 in the interlace                26 to 42    two round trips per macroblock
+Intra 8x8 alone                           52 to 84    four round trips in series, 84 when the
                                                       fourth candidate wins every block
-Intra 16x16 to the next block 0           30          7 + 23, quadrant 1 reported
-Intra 16x16 to the next Intra 16x16       31, 32      30 + 1, quadrant 3 reported. A run of Intra
+Intra 16x16 to the next block 0           23          7 + 16, quadrant 1 reported
+Intra 16x16 to the next Intra 16x16       24, 32      23 + 1, quadrant 3 reported. A run of Intra
                                                       16x16 macroblocks is bound by the writer at
                                                       4 x 8 = 32 per macroblock
-Intra 16x16 and Intra 8x8 alternating     86 to 118   per pair: 30, then four round trips of the
+Intra 16x16 and Intra 8x8 alternating     75 to 107   per pair: 23, then four round trips of the
                                                       Intra 8x8 macroblock alone
-First macroblock after the loop ran empty 65 to 110   from the setup of block 0 to the record: four
+First macroblock after the loop ran empty 61 to 105   from the setup of block 0 to the record: four
                                                       round trips, up to 4 cycles while the next
                                                       macroblock's block 0 issues its candidates, 9
                                                       cycles for the last eight words, the written
                                                       report and the record, and up to 8 more while
                                                       the writer finishes a block of the next
                                                       macroblock
-Last macroblock of a row, slice or frame  28 to 44    interlaced with the first of the next, which
+Last macroblock of a row, slice or frame  26 to 42    interlaced with the first of the next, which
                                                       reads nothing of it, once that one is loaded
-Last macroblock of the queue              65 to 97    four round trips and 9 cycles for the last
+Last macroblock of the queue              61 to 93    four round trips and 9 cycles for the last
                                                       eight words, the written report and the record
 ========================================= =========== ===============================================
 
-The fourth candidate's round trip after three restarts is 22 cycles, within the 24 that the
-loop allows, and a + c + r is 18. A frame that alternates the two types averages 43 to 59
+The fourth candidate's round trip after three restarts is 21 cycles, within the 24 that the
+loop allows, and a + c + r is 17. A frame that alternates the two types averages 37.5 to 53.5
 cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
-first macroblock after an empty loop and the last of the queue can exceed 96, by up to 14 and
-1 cycles, and only when later candidates win nearly every one of their blocks. When two blocks
+first macroblock after an empty loop can exceed 96, by up to 9 cycles, and only when later
+candidates win nearly every one of its blocks. When two blocks
 become ready in the same cycle, the second is set up after the candidate issue of the first,
 up to four cycles later. A port cycle taken by another transfer and a top-line commit that
 waits for ``alr_nbr`` also add to these figures.
@@ -340,38 +341,39 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            43.3        60          23.3            42.0
-vramp 16x48       22   3            46.5        82          42.0            45.5
-diagonal 48x32    27   6            40.0        51          32.8            40.0
-uniform 32x32     37   4            34.0        38          15.3            34.0
-gaussian 32x16    51   2            32.0        32          3.0             32.0
-edges 48x48       22   9            37.9        54          29.1            37.9
-flat128 32x32     27   4            34.0        38          15.3            34.0
-quadrants 64x64   51   16           36.2        54          29.3            36.2
-quadrants 64x64   37   16           38.8        54          33.2            38.8
-checker 32x32     12   4            34.0        38          15.3            34.0
-vramp 32x48       37   6            54.4        55          34.0            54.4
-diagonal 50x38    22   12           33.2        48          31.5            33.2
-testsrc2 64x48    27   12           34.4        54          32.4            34.4
-mandelbrot 64x64  0    16           34.9        51          33.2            34.9
-smptebars 80x48   30   15           37.6        54          31.8            37.6
-alternate 64x32   37   8            46.0        54          37.6            46.0
-alternate 48x48   22   9            45.8        54          36.9            45.8
-testsrc2 64x48    12   12           34.5        54          26.2            34.5
-edges 48x48       22   9            34.8        54          20.9            34.8
-quadrants 64x64   12   16           32.0        32          25.9            32.0
+hramp 32x32       12   4            40.7        53          23.7            39.3
+vramp 16x48       22   3            46.5        77          41.5            45.5
+diagonal 48x32    27   6            38.4        49          32.2            38.4
+uniform 32x32     37   4            32.0        32          16.0            32.0
+gaussian 32x16    51   2            32.0        32          2.0             32.0
+edges 48x48       22   9            35.1        47          28.9            35.1
+flat128 32x32     27   4            32.0        32          16.0            32.0
+quadrants 64x64   51   16           34.3        47          29.0            34.3
+quadrants 64x64   37   16           35.1        47          30.5            35.1
+checker 32x32     12   4            32.0        32          16.0            32.0
+vramp 32x48       37   6            49.4        53          33.6            49.4
+diagonal 50x38    22   12           32.6        48          31.1            32.6
+testsrc2 64x48    27   12           33.6        47          31.8            33.6
+mandelbrot 64x64  0    16           34.2        47          32.5            34.2
+smptebars 80x48   30   15           35.5        47          30.9            35.5
+alternate 64x32   37   8            41.4        47          34.9            41.4
+alternate 48x48   22   9            41.6        47          35.5            41.6
+testsrc2 64x48    12   12           33.5        47          27.1            33.5
+edges 48x48       22   9            33.9        47          23.4            33.9
+quadrants 64x64   12   16           32.0        32          27.4            32.0
 ================= ==== ============ =========== =========== =============== ===============
 
 The last three frames are coded as reduced macroblocks from macroblock 5, 4 and 0 on. An Intra
-8x8 block takes 17.4 cycles on average from its setup to its commit report and 29 at most. Over
-the whole test the candidates won 637, 249, 98 and 33 blocks in rank order, and 406 runs were
+8x8 block takes 16.7 cycles on average from its setup to its commit report and 22 at most. Over
+the whole test the candidates won 637, 249, 98 and 33 blocks in rank order, and 407 runs were
 restarts on later candidates. A run of the test with a temporary trace of every commit in the
-testbench gave shortest round trips of 14 cycles for candidate 0 (15 with four candidates) and
-20, 21 and 22 cycles for candidates 1, 2 and 3, as in the budget, and reported quadrant 1 of
-every Intra 16x16 macroblock 30 cycles after its setup when nothing else was in flight.
+testbench gave shortest round trips for candidate 0 of 13, 14 and 15 cycles with one, three
+and four candidates, and of 19, 20 and 21 cycles for candidates 1, 2 and 3, as in the budget.
+It reported quadrant 1 of an Intra 16x16 macroblock 23 cycles after its setup when nothing
+else was in flight.
 ``alr_rec`` is enabled in nearly every cycle of the loop time, because a block is in its
-pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for 15.3 to 37.6
-cycles per macroblock and ``alr_rec`` for 34.0 to 54.4.
+pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for 16.0 to 34.9
+cycles per macroblock and ``alr_rec`` for 32.0 to 49.4.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
 encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
@@ -542,7 +544,7 @@ is in ``alr_rec``, and the frames after it must still match the model.
 
 The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
 setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to
-write its last coefficient word within 400 cycles of opening when nothing stalls (158 at most
+write its last coefficient word within 400 cycles of opening when nothing stalls (141 at most
 in the last run), and ``a_decided_in_time`` requires that ``alr_rec`` never holds an undecided
-block in its output stage. The last run checked 528 macroblocks with their reconstruction
-and 3,601 candidate costs without a mismatch.
+block in its output stage. The last run checked 527 macroblocks with their reconstruction
+and 3,603 candidate costs without a mismatch.
