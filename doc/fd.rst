@@ -481,7 +481,10 @@ commits decided blocks, a macroblock's blocks in order (an Intra 16x16 macrobloc
 keep the scheduler waiting for at most two cycles in a row. The checker keeps its own
 scoreboard of commits, costs and runs.
 
-The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``.
+The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``, and all five passed
+on this tree. The run shared its machine with other builds (a load of about 28 on 8 cores) and
+took 6 minutes for ``restart`` and 9 to 10 minutes for each bound task. ``safety`` passed to
+depth 36 in that run but took 35 minutes, so the job runs it to depth 32.
 
 =================== ======= =========================================================================
 Task                Depth   Property
