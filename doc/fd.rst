@@ -382,21 +382,21 @@ Verification, Measurements.
 ================ ==== ========== ========== =========== ============== =============== ========
 Frame            QP   Loop avg   Loop max   Slot wait   ``alr_fd`` on  ``alr_rec`` on  Bound
 ================ ==== ========== ========== =========== ============== =============== ========
-textured         22   43.0       81         3,441       40.4           42.3            pixel
-mixed            27   45.7       85         3,334       38.1           43.3            entropy
-diagonal         51   34.4       65         1,147       32.5           33.9            pixel
-quadrants        37   39.9       65         3,485       33.8           38.2            entropy
-mandelbrot       37   37.4       65         34          35.1           37.1            pixel
-edges            12   45.6       85         7,492       37.8           43.3            entropy
-bars             22   46.1       87         3,915       39.2           44.5            entropy
-alternating      22   57.6       83         3,445       43.4           55.7            entropy
-narrow (64)      27   204.5      802        307         48.4           49.9            entropy
+textured         22   41.5       79         3,480       38.9           40.5            pixel
+mixed            27   42.9       84         3,415       35.5           40.6            entropy
+diagonal         51   33.4       58         1,163       31.9           32.9            pixel
+quadrants        37   37.9       58         3,529       32.1           36.2            entropy
+mandelbrot       37   35.3       60         45          33.4           35.1            pixel
+edges            12   42.9       84         7,573       35.4           40.5            entropy
+bars             22   42.7       84         3,989       36.5           41.1            entropy
+alternating      22   53.1       81         3,603       41.3           51.2            entropy
+narrow (64)      27   204.1      810        302         47.9           48.1            entropy
 ================ ==== ========== ========== =========== ============== =============== ========
 
-Over the frames 256 pixels wide the loop averages 43.7 cycles per macroblock with a maximum of
-87, within the 64 and 96 of the specification, and the frame alternating the types averages
-57.6 against 64. At QP 37 ``alr_fd`` is enabled 34.4 cycles per macroblock, within the 44 asked
-for, and ``alr_rec`` 37.7. The narrow frame is bound by the read port, and its loop time
+Over the frames 256 pixels wide the loop averages 41.2 cycles per macroblock with a maximum of
+84, within the 64 and 96 of the specification, and the frame alternating the types averages
+53.1 against 64. At QP 37 ``alr_fd`` is enabled 32.8 cycles per macroblock, within the 44 asked
+for, and ``alr_rec`` 35.6. The narrow frame is bound by the read port, and its loop time
 includes the wait for each row.
 
 Clock gating
