@@ -184,8 +184,9 @@ An Intra 16x16 macroblock is set up once, when block 3 of the macroblock before 
 committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane
 parameters in four stages. The first quadrant is launched in the cycle the parameters are ready
 and the others follow one per cycle, each prediction waiting in the predictor's output until
-the port takes it. No other block is set up until the last quadrant has been loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
-block 0 can start after the first commit.
+the port takes it. No other block is set up until the last quadrant has been loaded.
+``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's block 0 can
+start after the first commit.
 
 Reduced macroblocks
 ~~~~~~~~~~~~~~~~~~~
@@ -248,12 +249,11 @@ Cost
 
 ``alr_fd_satd`` computes the cost ``((sum + 2) >> 2) + lambda_bits`` of one candidate per cycle
 in six stages: the residual of the prediction as it leaves the mode selection and the first
-Hadamard level of every row, the other two row
-levels, two column levels, the last column level with magnitudes, eight sums of eight
-magnitudes, and the total. ``lambda_bits`` is lambda(QP) when the mode equals the predicted
-mode and four times lambda(QP) otherwise. It enters the total as ``4 * lambda_bits + 2``, so
-the cost is the total shifted right by two and needs no stage of its own. The cost fits 20
-bits.
+Hadamard level of every row, the other two row levels, two column levels, the last column level
+with magnitudes, eight sums of eight magnitudes, and the total. ``lambda_bits`` is lambda(QP)
+when the mode equals the predicted mode and four times lambda(QP) otherwise. It enters the
+total as ``4 * lambda_bits + 2``, so the cost is the total shifted right by two and needs no
+stage of its own. The cost fits 20 bits.
 
 Luma record
 -----------
@@ -324,10 +324,10 @@ The fourth candidate's round trip after three restarts is 21 cycles, within the 
 loop allows, and a + c + r is 17. A frame that alternates the two types averages 37.5 to 53.5
 cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
 first macroblock after an empty loop can exceed 96, by up to 9 cycles, and only when later
-candidates win nearly every one of its blocks. When two blocks
-become ready in the same cycle, the second is set up after the candidate issue of the first,
-up to four cycles later. A port cycle taken by another transfer and a top-line commit that
-waits for ``alr_nbr`` also add to these figures.
+candidates win nearly every one of its blocks. When two blocks become ready in the same cycle,
+the second is set up after the candidate issue of the first, up to four cycles later. A port
+cycle taken by another transfer and a top-line commit that waits for ``alr_nbr`` also add to
+these figures.
 
 Measured cycles
 ---------------
@@ -367,13 +367,12 @@ The last three frames are coded as reduced macroblocks from macroblock 5, 4 and 
 8x8 block takes 16.7 cycles on average from its setup to its commit report and 22 at most. Over
 the whole test the candidates won 637, 249, 98 and 33 blocks in rank order, and 407 runs were
 restarts on later candidates. A run of the test with a temporary trace of every commit in the
-testbench gave shortest round trips for candidate 0 of 13, 14 and 15 cycles with one, three
-and four candidates, and of 19, 20 and 21 cycles for candidates 1, 2 and 3, as in the budget.
-It reported quadrant 1 of an Intra 16x16 macroblock 23 cycles after its setup when nothing
-else was in flight.
-``alr_rec`` is enabled in nearly every cycle of the loop time, because a block is in its
-pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for 16.0 to 34.9
-cycles per macroblock and ``alr_rec`` for 32.0 to 49.4.
+testbench gave shortest round trips for candidate 0 of 13, 14 and 15 cycles with one, three and
+four candidates, and of 19, 20 and 21 cycles for candidates 1, 2 and 3, as in the budget. It
+reported quadrant 1 of an Intra 16x16 macroblock 23 cycles after its setup when nothing else
+was in flight. ``alr_rec`` is enabled in nearly every cycle of the loop time, because a block
+is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for
+16.0 to 34.9 cycles per macroblock and ``alr_rec`` for 32.0 to 49.4.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
 encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
