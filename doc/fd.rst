@@ -13,14 +13,11 @@ The schedule follows the interlaced block reordering and the probability-based r
 of the 4320p60 H.264/AVC intra-frame encoder chip paper, Section II. Two neighbouring
 macroblocks are open at a time and their 8x8 blocks are issued by readiness, so that fine
 decision of one block overlaps reconstruction of another. Reconstruction of a block starts on
-its first candidate as soon as that prediction exists. A restart does not wait for the cost
-that calls for it. Every later candidate enters ``alr_rec`` one cycle after the one before it,
-so when a later candidate costs less its reconstruction is already under way, and the decision
-only selects which result commits. This departs from the paper, where reconstruction restarts
-once the cost of the later candidate is known. The cost pipeline here is eight cycles deep,
-and a restart after the cost would add that to every block whose later candidate wins (see
-Budget). The datapath
-predicts and costs one candidate per cycle, all 64 samples at once.
+candidate 0, the one with the lowest coarse SAD, as soon as its prediction exists. A later
+candidate enters ``alr_rec`` only when its cost is strictly lower than every earlier cost of
+its block, which restarts reconstruction on it, and a candidate that is never the cheapest so
+far is never reconstructed. The datapath predicts and costs one candidate per cycle, all 64
+samples at once.
 
 ======================== ==================================================================
 Module                   Contents
@@ -121,10 +118,13 @@ because it keeps the top-line commits in address order as ``alr_nbr`` requires. 
 Each cycle the next block of each open macroblock is checked. When both are ready, the
 macroblock not picked last goes first, which gives the nominal order k.0, (k-1).2, k.1,
 (k-1).3, (k+1).0, k.2. When only one is ready it is issued. The older macroblock never depends
-on the newer one, so the loop always makes progress. A macroblock whose partner is not loaded
-(the last of a row, slice or frame, a narrow frame, or a next macroblock that ``alr_cd`` has
-not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one simply issue their
-blocks alone.
+on the newer one, so the loop always makes progress. The first macroblock of a row, of a
+slice or of the next frame has no left neighbour A, so its block 0 is ready at once and it
+interlaces with the last macroblock before it like any other pair. Only its block 3 waits for
+that macroblock's block 3, which keeps the top-line commits in address order. A macroblock
+whose partner is not loaded (the last of the queue, a narrow frame, or a next macroblock that
+``alr_cd`` has not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one issue
+their blocks alone.
 
 Block slots
 ~~~~~~~~~~~
@@ -141,43 +141,52 @@ Cycle       Step of a block set up in cycle S
 S           References and predicted mode selected and registered, source and candidates copied
             into the slot
 S+1, S+2    Reference filtering (``alr_fd_ref``)
-S+3+i       Candidate i issued to ``alr_fd_pred8``
-S+4+i       Prediction of candidate i stored in the slot and entered into ``alr_fd_satd``.
-            Candidate i is loaded onto the port in this cycle when the port is free and every
-            earlier candidate has been loaded
-S+12+i      Cost of candidate i
+S+3+i       Candidate i issued to ``alr_fd_pred8``, whose prediction enters ``alr_fd_satd`` in
+            the same cycle
+S+4+i       Prediction of candidate i stored in the slot. Candidate 0 is loaded onto the port
+            in this cycle when the port is free
+S+5         Candidate 0 offered to ``alr_rec``
+S+9+i       Cost of candidate i. A restart on candidate i is loaded onto the port
+S+10+i      Restart on candidate i offered to ``alr_rec``
 =========== =====================================================================================
 
-Every candidate is sent to ``alr_rec`` as a run, in rank order, with its rank in ``cand``. A
-candidate that cannot be loaded in its prediction cycle waits in the slot and is sent later
-from the stored prediction. A cost replaces the slot's best only when it is strictly lower, so
-a tie keeps the earlier candidate. With the last cost the block is decided: its mode,
-``prev_intra8x8_pred_mode_flag`` and ``rem_intra8x8_pred_mode`` go to the record, and a
-decision (``REC_COMMIT``) with the winner's rank is sent once every run of the block has been
-loaded. ``alr_rec`` commits only the winner's result and drops the others, so a loser's
-pixels, levels and syntax never leave it, and ``alr_fd`` reads a block only after its commit
-report.
+Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is always sent. A cost
+replaces the slot's best only when it is strictly lower, so a tie keeps the earlier candidate,
+and a later candidate that replaces the best is sent as a restart in the cycle of its cost.
+The runs of a block therefore arrive in increasing rank, each cheaper than every candidate
+before it. A run that cannot be loaded at once waits in the slot and is sent later from the
+stored prediction. If a cheaper candidate arrives before it leaves, it is replaced and never
+sent. With the last cost the block is decided: its mode, ``prev_intra8x8_pred_mode_flag`` and
+``rem_intra8x8_pred_mode`` go to the record, and a decision (``REC_COMMIT``) naming the best
+rank is sent once the run of that rank has been loaded. When the last cost restarts nothing
+and the port is free, the decision is loaded in the cycle of that cost. The decision always
+names the last run sent for the block, and ``alr_rec`` commits only that run's result. A
+superseded result never leaves ``alr_rec``, and ``alr_fd`` reads a block only after its
+commit report.
 
 Transfers
 ~~~~~~~~~
 
 One transfer register feeds ``alr_rec``. When it is free the scheduler loads, in this order of
-priority: an Intra 16x16 quadrant, a decision, a run waiting in a slot, and a candidate
-straight from the predictor. Between the two block slots the older block goes first, so a
-newer block's runs never delay the older block's decision. Decisions go ahead of runs because ``alr_rec`` stops its
-pipeline while an undecided block sits in its output stage (see Reconstruction, Pipeline). A
-decision still follows the runs of its own block, because ``alr_rec`` takes a run that arrives
-after its block's decision as undecided again.
+priority: an Intra 16x16 quadrant, a restart, a decision, a run waiting in a slot, and
+candidate 0 straight from the predictor. Quadrants never meet Intra 8x8 blocks, so a restart
+always reaches ``alr_rec`` in the cycle after its cost unless ``alr_rec`` holds the port.
+Between the two block slots the older block goes first, so a newer block's runs never delay
+the older block's decision. Decisions go ahead of runs because ``alr_rec`` holds an undecided
+result in one of its entries until the decision arrives (see Reconstruction, Result entries).
+A decision still follows the runs of its own block, because ``alr_rec`` takes a run that
+arrives after its block's decision as undecided again.
 
 Intra 16x16
 ~~~~~~~~~~~
 
 An Intra 16x16 macroblock is set up once, when block 3 of the macroblock before it has
-committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane parameters in four stages.
-The four quadrants are then launched one per cycle, each prediction waiting in the predictor's
-output until the port takes it, and no other block is set up until the last quadrant has been
-loaded. ``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's
-block 0 can start after the first commit.
+committed and no Intra 8x8 block holds a slot. ``alr_fd_pred16`` forms the DC and plane
+parameters in four stages. The first quadrant is launched in the cycle the parameters are ready
+and the others follow one per cycle, each prediction waiting in the predictor's output until
+the port takes it. No other block is set up until the last quadrant has been loaded.
+``alr_rec`` commits the quadrants in the order 1, 3, 0, 2, so the next macroblock's block 0 can
+start after the first commit.
 
 Reduced macroblocks
 ~~~~~~~~~~~~~~~~~~~
@@ -238,11 +247,13 @@ counts as DC, and the modes of the blocks above macroblock B come with its top-l
 Cost
 ----
 
-``alr_fd_satd`` computes the cost of one candidate per cycle in eight stages: the residual and
-the first Hadamard level of every row, the other two row levels, two column levels, the last
-column level with magnitudes, three stages of a 64-input sum, and
-``((sum + 2) >> 2) + lambda_bits``. ``lambda_bits`` is lambda(QP) when the mode equals the
-predicted mode and four times lambda(QP) otherwise. The cost fits 20 bits.
+``alr_fd_satd`` computes the cost ``((sum + 2) >> 2) + lambda_bits`` of one candidate per cycle
+in six stages: the residual of the prediction as it leaves the mode selection and the first
+Hadamard level of every row, the other two row levels, two column levels, the last column level
+with magnitudes, eight sums of eight magnitudes, and the total. ``lambda_bits`` is lambda(QP)
+when the mode equals the predicted mode and four times lambda(QP) otherwise. It enters the
+total as ``4 * lambda_bits + 2``, so the cost is the total shifted right by two and needs no
+stage of its own. The cost fits 20 bits.
 
 Luma record
 -----------
@@ -257,34 +268,66 @@ follows the 32 words of its macroblock.
 Budget
 ------
 
-The round trip from the setup of a block to the setup of the next block that reads it follows
-from the unit latencies. Candidate i is offered to ``alr_rec`` at S+5+i, a run is committed 15
-cycles after it is offered and reported one cycle later, and the dependent block is set up in
-the report cycle. The last cost of a block with four candidates arrives at S+15, and its
-decision is offered at S+17, three cycles before the first result reaches the output stage of
-``alr_rec``.
+The loop budget follows from three latencies. Block setup is in cycle S, and candidate i is
+predicted one cycle after candidate i - 1.
 
-=================================== =========== ==============================================
-Case                                Cycles      Derivation
-=================================== =========== ==============================================
-Round trip, candidate i wins        21 + i      5 + i + 16
-Intra 8x8 in the interlace          42 to 48    two round trips per macroblock
-Intra 8x8 alone                     84 to 96    four round trips per macroblock
-Intra 16x16 to the next block 0     38          quadrant 1 reported
-Intra 16x16 to the next 16x16       46          quadrant 3 reported
-Intra 16x16, then Intra 8x8 alone   122 to 134  38 plus four round trips, for the pair
-=================================== =========== ==============================================
+===== ====== ==================================================================================
+Name  Cycles Interval
+===== ====== ==================================================================================
+a     5      Setup of an Intra 8x8 block to the offer of candidate 0 to ``alr_rec``
+c     4      Offer of a candidate to its cost (for a later candidate, the cycle in which it
+             would be offered)
+r     8      Acceptance of a run by ``alr_rec`` to its commit report (see Reconstruction)
+===== ====== ==================================================================================
 
-An Intra 8x8 macroblock is at most 48 cycles in the interlace and at most 96 without a partner
-(between Intra 16x16 macroblocks, at the end of a slice or in a frame one or two macroblocks
-wide), whichever candidates win. A frame that alternates the types averages 61 to 67 cycles
-per macroblock, and meets the 64 of the specification only when the winners' ranks average
-at most 1.5 (counted from 0). A port cycle taken by another transfer, a commit that waits for
-the coefficient writer and a top-line commit that waits for ``alr_nbr`` each add to these
-figures.
+The round trip of a block runs from its setup to the setup of the next block that reads it,
+which happens in the cycle of the commit report. Candidate 0 is offered at S + a. Candidate i
+is costed at S + a + i + c, and a restart on it is offered one cycle later. A block with n
+candidates is decided at S + a + c + n - 1, and its decision is taken by ``alr_rec`` at
+S + a + c + n. A result that is still undecided when it reaches its entry in ``alr_rec``
+commits in the cycle after the decision and is reported one cycle later, so candidate 0 is
+held up by its decision when n is 3 or 4. Intra 16x16 adds two figures of its own. Its first
+quadrant is offered 7 cycles after the setup (the plane parameters take five, and the
+quadrants follow one per cycle), and ``alr_rec`` reports quadrant 1, which holds the right
+column, 16 cycles after taking quadrant 0 and the other quadrants in the next three cycles.
+Every committed block takes 8 cycles of the coefficient writer.
 
-``alr_rec`` writes eight coefficient words per block, so a macroblock takes at least 32
-cycles of writes.
+========================================= =========== ===============================================
+Case                                      Cycles      Derivation
+========================================= =========== ===============================================
+Round trip, candidate 0 wins              13 to 15    a + r when n is at most 2, a + c + n + 2
+                                                      when n is 3 or 4
+Round trip, candidate i wins (i = 1 to 3) 19 to 21    a + i + c + 1 + r
+Intra 8x8 in the interlace                26 to 42    two round trips per macroblock
+Intra 8x8 alone                           52 to 84    four round trips in series, 84 when the
+                                                      fourth candidate wins every block
+Intra 16x16 to the next block 0           23          7 + 16, quadrant 1 reported
+Intra 16x16 to the next Intra 16x16       24, 32      23 + 1, quadrant 3 reported. A run of Intra
+                                                      16x16 macroblocks is bound by the writer at
+                                                      4 x 8 = 32 per macroblock
+Intra 16x16 and Intra 8x8 alternating     75 to 107   per pair: 23, then four round trips of the
+                                                      Intra 8x8 macroblock alone
+First macroblock after the loop ran empty 61 to 105   from the setup of block 0 to the record: four
+                                                      round trips, up to 4 cycles while the next
+                                                      macroblock's block 0 issues its candidates, 9
+                                                      cycles for the last eight words, the written
+                                                      report and the record, and up to 8 more while
+                                                      the writer finishes a block of the next
+                                                      macroblock
+Last macroblock of a row, slice or frame  26 to 42    interlaced with the first of the next, which
+                                                      reads nothing of it, once that one is loaded
+Last macroblock of the queue              61 to 93    four round trips and 9 cycles for the last
+                                                      eight words, the written report and the record
+========================================= =========== ===============================================
+
+The fourth candidate's round trip after three restarts is 21 cycles, within the 24 that the
+loop allows, and a + c + r is 17. A frame that alternates the two types averages 37.5 to 53.5
+cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
+first macroblock after an empty loop can exceed 96, by up to 9 cycles, and only when later
+candidates win nearly every one of its blocks. When two blocks become ready in the same cycle,
+the second is set up after the candidate issue of the first, up to four cycles later. A port
+cycle taken by another transfer and a top-line commit that waits for ``alr_nbr`` also add to
+these figures.
 
 Measured cycles
 ---------------
@@ -298,34 +341,38 @@ their first and last macroblocks, and frames two macroblocks wide run unpaired.
 ================= ==== ============ =========== =========== =============== ===============
 Frame             QP   Macroblocks  Loop time   Loop max    ``alr_fd`` on   ``alr_rec`` on
 ================= ==== ============ =========== =========== =============== ===============
-hramp 32x32       12   4            54.3        68          26.7            52.7
-vramp 16x48       22   3            61.0        101         53.0            60.0
-diagonal 48x32    27   6            47.2        65          41.4            47.2
-uniform 32x32     37   4            58.0        68          19.0            56.3
-gaussian 32x16    51   2            53.0        53          6.0             53.0
-edges 48x48       22   9            56.0        81          39.2            56.0
-flat128 32x32     27   4            58.0        68          19.0            56.3
-quadrants 64x64   51   16           55.7        80          38.9            55.7
-quadrants 64x64   37   16           56.6        80          40.5            56.6
-checker 32x32     12   4            58.0        68          19.0            56.3
-vramp 32x48       37   6            74.0        92          39.8            73.2
-diagonal 50x38    22   12           45.4        67          42.7            45.4
-testsrc2 64x48    27   12           52.3        76          45.9            52.3
-mandelbrot 64x64  0    16           45.7        65          43.7            45.7
-smptebars 80x48   30   15           50.3        62          40.0            50.3
-alternate 64x32   37   8            67.6        79          51.0            67.6
-alternate 48x48   22   9            66.9        80          49.2            66.9
-testsrc2 64x48    12   12           56.5        76          37.5            56.5
-edges 48x48       22   9            54.1        62          31.2            54.1
-quadrants 64x64   12   16           53.0        53          35.7            53.0
+hramp 32x32       12   4            40.7        53          23.7            39.3
+vramp 16x48       22   3            46.5        77          41.5            45.5
+diagonal 48x32    27   6            38.4        49          32.2            38.4
+uniform 32x32     37   4            32.0        32          16.0            32.0
+gaussian 32x16    51   2            32.0        32          2.0             32.0
+edges 48x48       22   9            35.1        47          28.9            35.1
+flat128 32x32     27   4            32.0        32          16.0            32.0
+quadrants 64x64   51   16           34.3        47          29.0            34.3
+quadrants 64x64   37   16           35.1        47          30.5            35.1
+checker 32x32     12   4            32.0        32          16.0            32.0
+vramp 32x48       37   6            49.4        53          33.6            49.4
+diagonal 50x38    22   12           32.6        48          31.1            32.6
+testsrc2 64x48    27   12           33.6        47          31.8            33.6
+mandelbrot 64x64  0    16           34.2        47          32.5            34.2
+smptebars 80x48   30   15           35.5        47          30.9            35.5
+alternate 64x32   37   8            41.4        47          34.9            41.4
+alternate 48x48   22   9            41.6        47          35.5            41.6
+testsrc2 64x48    12   12           33.5        47          27.1            33.5
+edges 48x48       22   9            33.9        47          23.4            33.9
+quadrants 64x64   12   16           32.0        32          27.4            32.0
 ================= ==== ============ =========== =========== =============== ===============
 
 The last three frames are coded as reduced macroblocks from macroblock 5, 4 and 0 on. An Intra
-8x8 block takes 24.9 cycles on average from its setup to its commit report and 61 at most. Over
-the whole test the candidates won 637, 249, 96 and 33 blocks in rank order, and 2,584 runs were
-of later candidates. ``alr_rec`` is enabled in every cycle of the loop time,
-because a block is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd``
-is enabled for 19.0 to 51.0 cycles per macroblock and ``alr_rec`` for 56.3 to 73.2.
+8x8 block takes 16.7 cycles on average from its setup to its commit report and 22 at most. Over
+the whole test the candidates won 637, 249, 98 and 33 blocks in rank order, and 407 runs were
+restarts on later candidates. A run of the test with a temporary trace of every commit in the
+testbench gave shortest round trips for candidate 0 of 13, 14 and 15 cycles with one, three and
+four candidates, and of 19, 20 and 21 cycles for candidates 1, 2 and 3, as in the budget. It
+reported quadrant 1 of an Intra 16x16 macroblock 23 cycles after its setup when nothing else
+was in flight. ``alr_rec`` is enabled in nearly every cycle of the loop time, because a block
+is in its pipeline or its coefficient writer throughout. At QP 37 ``alr_fd`` is enabled for
+16.0 to 34.9 cycles per macroblock and ``alr_rec`` for 32.0 to 49.4.
 
 The top-level test ``top.perf`` (``make test TESTS=top.perf``) measures the loop in the whole
 encoder, where the coefficient slots are released by ``alr_se``. Slot wait is defined in
@@ -334,29 +381,21 @@ Verification, Measurements.
 ================ ==== ========== ========== =========== ============== =============== ========
 Frame            QP   Loop avg   Loop max   Slot wait   ``alr_fd`` on  ``alr_rec`` on  Bound
 ================ ==== ========== ========== =========== ============== =============== ========
-textured         22   61.1       98         2,894       48.1           60.0            pixel
-mixed            27   60.3       106        3,101       47.1           58.1            entropy
-diagonal         51   54.1       73         646         40.6           53.5            pixel
-quadrants        37   58.2       81         2,884       42.1           56.3            entropy
-mandelbrot       37   56.1       91         0           45.6           56.1            pixel
-edges            12   60.2       105        6,004       46.9           57.7            entropy
-bars             22   64.7       99         3,980       52.0           64.0            entropy
-alternating      22   74.8       99         2,671       56.7           73.0            entropy
-narrow (64)      27   202.8      791        446         56.7           68.1            entropy
+textured         22   41.5       79         3,480       38.9           40.5            pixel
+mixed            27   42.9       84         3,415       35.5           40.6            entropy
+diagonal         51   33.4       58         1,163       31.9           32.9            pixel
+quadrants        37   37.9       58         3,529       32.1           36.2            entropy
+mandelbrot       37   35.3       60         45          33.4           35.1            pixel
+edges            12   42.9       84         7,573       35.4           40.5            entropy
+bars             22   42.7       84         3,989       36.5           41.1            entropy
+alternating      22   53.1       81         3,603       41.3           51.2            entropy
+narrow (64)      27   204.1      810        302         47.9           48.1            entropy
 ================ ==== ========== ========== =========== ============== =============== ========
 
-Over the frames 256 pixels wide the loop averages 61.2 cycles per macroblock, within the 64 of
-the specification, with a maximum of 106 against 96. By the schedule the longest interval
-falls to the first macroblock after the loop ran empty, which issues blocks 0 and 1 alone and
-leaves after the last eight coefficient words of its block 3, so it takes four round trips and
-the writer's tail even when its partner follows (up to 96 + 10 cycles). Which macroblocks
-reach 106 was not traced. The frame alternating the types averages 74.8 against 64. Its Intra
-8x8 macroblocks have no partner, and the four quadrant commits of the Intra 16x16 macroblock
-before each of them keep the coefficient writer busy for 32 cycles, so the commit of its block
-0 waits for the writer. At QP 37 ``alr_fd`` is enabled 43.8 cycles per macroblock, within the 44 asked for,
-and ``alr_rec`` 56.2. ``alr_rec`` holds a block in its pipeline or its writer through almost
-the whole loop time, so its enabled cycles follow the loop time and stay above 44 as long as
-the loop needs more than that. The narrow frame is bound by the read port, and its loop time
+Over the frames 256 pixels wide the loop averages 41.2 cycles per macroblock with a maximum of
+84, within the 64 and 96 of the specification, and the frame alternating the types averages
+53.1 against 64. At QP 37 ``alr_fd`` is enabled 32.8 cycles per macroblock, within the 44 asked
+for, and ``alr_rec`` 35.6. The narrow frame is bound by the read port, and its loop time
 includes the wait for each row.
 
 Clock gating
@@ -376,11 +415,12 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=fd`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 166,366 cells and 22,378 square micrometres. The worst setup slack is
-151 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
-both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
-pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
-candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
+533 MHz clock. It gives 165,244 cells and 22,122 square micrometres. The worst setup slack is
+115 ps, on the path from ``i_coef_slot_free`` through the open condition to ``o_busy``, and the
+reference selection into ``raw_r`` keeps 260 ps. The first stage of the cost pipeline, which
+takes the prediction straight from the mode selection, keeps 350 ps. The cost pipeline is
+still the largest part, with 38,849 cells, followed by the block slots and their candidate
+store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
 and output ports within the period. The clock enable does not follow the readiness logic. A
 setup becomes possible only with a commit, an open, a freed block slot or a finished Intra
 16x16 macroblock. A commit is passed straight to the readiness logic and counts in its own
@@ -399,9 +439,16 @@ Assertion                      Checks
 ============================== ========================================================================
 ``a_read_after_commit``        A setup takes only a block whose readiness holds (the independent check
                                is ``a_loop_read_after_commit`` in the loop test and the proof)
-``a_lowest_cost``              A decision follows every run of its block and names the candidate with
-                               the lowest cost, the earliest on a tie, among all candidates of the block
+``a_lowest_cost``              A decision names the candidate with the lowest cost, the earliest on a
+                               tie, among all candidates of the block, and that candidate is the last
+                               run sent for the block
+``a_run_cheapest``             A run is candidate 0 or a candidate cheaper than every earlier one of
+                               its block
+``a_restart_at_once``          A cost that makes its candidate the cheapest so far loads the restart in
+                               its own cycle whenever the port is free
 ``a_decide_bound_0``, ``_1``   A block holds its slot for at most 24 cycles in which the port is free
+``a_start_bound``              The next block of the oldest open macroblock is set up within 42 cycles
+                               in which the port is free of having every block it reads committed
 ``a_issue_free``               References never arrive while another block's candidates are issued
 ``a_refs_expected``            The reference filter stays in step with the setups
 ``a_cost_expected``            No cost arrives without an issued candidate
@@ -426,26 +473,29 @@ Assertion                      Checks
 
 The SymbiYosys job ``dv/formal/fd/fd_sched.sby`` checks ``alr_fd_sched`` with the datapath
 reduced to its latencies (references three cycles after a setup, Intra 16x16 parameters five,
-a cost nine cycles after its candidate). The intake is modelled by its entry ring, costs are
-3 bits wide so that ties are common, and ``alr_rec`` is a free environment that commits decided
-blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order 1, 3, 0, 2).
-The port, the coefficient slots, the commits and the written reports may each keep the
-scheduler waiting for at most two cycles in a row. The checker keeps its own scoreboard. With
-every candidate sent as a run, a block needs up to five port transfers before its decision,
-and with the port free only every third cycle the 36-cycle bound holds only because the older
-block goes first. Served slot 0 first, ``bound_any`` finds a block decided after 37 cycles at
-step 43.
+a cost six cycles after its candidate). The intake is modelled by its entry ring, costs are 3
+bits wide so that ties and restarts are common, and ``alr_rec`` is a free environment that
+commits decided blocks, a macroblock's blocks in order (an Intra 16x16 macroblock in the order
+1, 3, 0, 2). The port, the coefficient slots, the commits and the written reports may each
+keep the scheduler waiting for at most two cycles in a row. The checker keeps its own
+scoreboard of commits, costs and runs.
 
-The job has four tasks, all bounded model checks with ``smtbmc bitwuzla``, and all four
-passed on this tree.
+The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``, and all five passed
+on this tree. The run shared its machine with other builds (a load of about 28 on 8 cores) and
+took 6 minutes for ``restart`` and 9 to 10 minutes for each bound task. ``safety`` passed to
+depth 36 in that run but took 35 minutes, so the job runs it to depth 32.
 
 =================== ======= =========================================================================
 Task                Depth   Property
 =================== ======= =========================================================================
-``safety``          36      Every setup reads only committed blocks, with the table above. Every
-                            decision follows every run of its block and names the candidate with
-                            the lowest cost of the block, the earliest on a tie, after every cost
-                            came in
+``safety``          32      Every setup reads only committed blocks, with the table above. Every
+                            decision names the candidate with the lowest cost of the block, the
+                            earliest on a tie, after every cost came in, and that candidate is the
+                            last run sent for the block
+``restart``         30      Every run is candidate 0 or a costed candidate cheaper than every
+                            earlier one of its block, and a cost that makes its candidate the
+                            cheapest so far loads the restart in its own cycle whenever the port is
+                            free
 ``bound_any``       52      A block is decided within 36 cycles of its setup, and the next block of
                             the oldest open macroblock is set up within 42 cycles of having every
                             block it reads committed
@@ -459,10 +509,11 @@ opened macroblock at most 4 x (42 + 36 + 3) = 324 cycles to finish once it is th
 one.
 That composition is argued from the proven bounds and is not itself proven. An unbounded proof
 of the same properties with ``abc pdr`` did not finish in 20 minutes and is not part of the
-job. ``fd_sched_cover.sby`` reaches, within 40 steps, a fourth candidate winning, a tie won by
-the earlier candidate, block 0 of a second macroblock reading its left neighbour, the
-interlace (block 0 of a macroblock while the one before it is unfinished) and the last
-quadrant of an Intra 16x16 macroblock.
+job. ``fd_sched_cover.sby`` reaches a fourth candidate winning, a tie won by the earlier
+candidate, block 0 of a second macroblock reading its left neighbour, the interlace (block 0 of
+a macroblock while the one before it is unfinished), the same for a macroblock without a left
+neighbour, and the last quadrant of an Intra 16x16 macroblock, all within 17 steps, so the depths of the other tasks go well past each of these
+cases.
 
 Verification
 ------------
@@ -495,7 +546,7 @@ is in ``alr_rec``, and the frames after it must still match the model.
 
 The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
 setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to
-write its last coefficient word within 400 cycles of opening when nothing stalls (201 at most
+write its last coefficient word within 400 cycles of opening when nothing stalls (141 at most
 in the last run), and ``a_decided_in_time`` requires that ``alr_rec`` never holds an undecided
-block in its output stage. The last run checked 528 macroblocks with their reconstruction
-and 3,593 candidate costs without a mismatch.
+block in its output stage. The last run checked 527 macroblocks with their reconstruction
+and 3,603 candidate costs without a mismatch.

@@ -3,7 +3,6 @@ package alr_rec_pkg;
 
   localparam int unsigned RUN_ID_W = 5;
   localparam int unsigned COEF_W = 16;
-  localparam int unsigned MAG_W = 15;
   localparam int unsigned DEQ_W = 18;
   localparam int unsigned INV_W = 26;
 
@@ -94,11 +93,8 @@ package alr_rec_pkg;
   };
   // verilog_format: on
 
-  function automatic int unsigned class4(input int unsigned row, input int unsigned col);
-    if ((row % 2 == 0) && (col % 2 == 0)) return 0;
-    if ((row % 2 == 1) && (col % 2 == 1)) return 1;
-    return 2;
-  endfunction
+  // every 8x8 class falls in one 4x4 class, so one table of six serves both sizes
+  localparam int unsigned CLASS4_OF8[6] = '{0, 1, 0, 2, 0, 2};
 
   function automatic int unsigned class8(input int unsigned row, input int unsigned col);
     if ((row % 4 == 0) && (col % 4 == 0)) return 0;
@@ -108,6 +104,22 @@ package alr_rec_pkg;
     if (((row % 4 == 0) && (col % 4 == 2)) || ((row % 4 == 2) && (col % 4 == 0))) return 4;
     return 5;
   endfunction
+
+  // results that have left the pipeline and wait for their decision or the coefficient writer
+  localparam int unsigned OUT_ENTRIES = 6;
+  localparam int unsigned ENTRY_W = $clog2(OUT_ENTRIES);
+
+  typedef struct packed {
+    logic [RUN_ID_W-1:0]            id;
+    logic                           final_run;
+    logic [1:0]                     cand;
+    logic [alr_loop_pkg::TAG_W-1:0] tag;
+    logic [1:0]                     blk;
+    logic                           i16;
+    logic [I8_MODE_W-1:0]           mode;
+    logic [COEF_SLOT_W-1:0]         slot;
+    nbr_wr_req_t                    nbr;
+  } out_meta_t;
 
   // second-pass order of the Intra 16x16 quadrants, the right column first
   localparam logic [1:0] QUAD_ORDER[4] = '{2'd1, 2'd3, 2'd0, 2'd2};
