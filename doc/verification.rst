@@ -285,9 +285,8 @@ reset           Reset in mid-traffic after 3,000 cycles, then a reset with write
                 each followed by jobs that must encode correctly
 bus_errors      A read error on one macroblock row, a write error, and an abort with read bursts in
                 flight, each followed by a clean job
-throughput      Nine frames with the queue kept full and the ring never full, a read latency of
-                280 to 300 cycles and no stalls, QP 12 to 51, including ``alternating_22``
-                (256x32), in which every macroblock has the other type than the one before it
+throughput      The throughput frames (see `Throughput frames`_) with the queue kept full and the
+                ring never full, a read latency of 280 to 300 cycles and no stalls
 decision        An abort after 1, 7 and 14 macroblocks of a 16-macroblock frame have left the loop,
                 and a reset after 2, 9 and 15, each while alr_fd is busy and each followed by a
                 frame that must encode correctly
@@ -442,6 +441,48 @@ macroblock          leaves the loop next, summed over the frame and divided by i
                     Unlike the frame window, this keeps the work of a frame with the frame when
                     the loop runs ahead of an entropy-bound frame before it.
 =================== ================================================================================
+
+Throughput frames
+~~~~~~~~~~~~~~~~~
+
+The throughput, loop and duty targets are taken over one fixed list of frames, the
+``throughput`` case of ``top.perf`` and ``top.targets``. Every content below is coded at
+256x32 (16 macroblocks wide, two rows) at each of the QPs 12, 22, 27, 37 and 51, in one slice
+with deblocking disabled, which gives 80 frames and 2,560 macroblocks. The job of content
+``c`` at QP ``q`` is named ``c_q``. The list was set before the figures of the probability-based
+loop were taken. A content is never removed from it or coded at fewer QPs because of a figure,
+and a content added later is coded at all five QPs.
+
+============== ============ ================================================================
+Content        Source       Luma
+============== ============ ================================================================
+``hramp``      NumPy        Horizontal ramp
+``vramp``      NumPy        Vertical ramp
+``diagonal``   NumPy        Diagonal ramp
+``uniform``    NumPy        Uniform noise
+``gaussian``   NumPy        Gaussian noise around 128
+``edges``      NumPy        Random rectangles at five levels on a field of 16
+``checker``    NumPy        Checkerboard of 2-pixel cells at 16 and 235
+``flat0``      NumPy        Flat field at 0
+``flat128``    NumPy        Flat field at 128
+``flat255``    NumPy        Flat field at 255
+``quadrants``  NumPy        Diagonal ramp, noise, checkerboard and flat quadrants
+``mbmix``      NumPy        Flat and striped macroblocks in turn
+``testsrc2``   lavfi
+``smptebars``  lavfi
+``mandelbrot`` lavfi
+``rgbtestsrc`` lavfi
+============== ============ ================================================================
+
+In the model, ``mbmix`` alternates Intra 16x16 and Intra 8x8 from every macroblock to the
+next at QP 12 to 37, and the prepare step requires it (``alternate:31``). At QP 51 the model
+codes every macroblock of it as Intra 8x8. The alternating target is therefore taken over
+``mbmix_12`` to ``mbmix_37``. The model sends every macroblock of ``uniform_12`` as I_PCM.
+
+Frames narrower than 256 pixels are coded in the correctness tests only. Their figures are
+printed with their bound: the dependency chain for frames one or two macroblocks wide, in
+which every block of a macroblock waits for the one before it, and the read port for the
+others, whose line bursts are shorter than 16 beats.
 
 Targets
 ~~~~~~~
