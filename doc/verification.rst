@@ -402,15 +402,23 @@ Measurements
 ------------
 
 Every variant prints a throughput and a duty table for each case and for all cases together.
-The figures come from nets of ``alr_top`` that the meter probes.
+The figures come from nets of ``alr_top`` that the meter probes. The coder figures use only the
+ports of ``alr_cabac``: the regular channel (``i_reg_valid``, ``o_reg_ready`` and the entries),
+the bypass channel (``i_byp_valid``, ``o_byp_ready``), the output towards ``alr_nal``
+(``o_out_valid``, ``i_out_ready``) and ``o_busy``. A cycle of the coder is one in which
+``i_reg_valid``, ``i_byp_valid`` or ``o_busy`` is high, and it belongs to the frame of the last
+``REG_SLICE_START`` entry.
 
 =================== ================================================================================
 Figure              Definition
 =================== ================================================================================
-Loop time           Cycles between consecutive ``luma_info_valid`` pulses (a macroblock leaving the
-                    reconstruction loop), less the slot-wait cycles between them. The first
-                    macroblock of a frame counts only when the frame started before the previous
-                    macroblock left the loop. The table gives the average and the maximum per frame.
+Loop time           Cycles from the later of the previous luma record (``luma_info_valid``) and the
+                    macroblock's own transfer into alr_fd (``fd_mb_valid`` and ``fd_mb_ready``) to
+                    its luma record, less the slot-wait cycles in that interval. Every macroblock
+                    counts, including the first of a frame, the first after the loop ran empty and
+                    the last of a frame. The table gives the average and the maximum per frame.
+Loop empty          Cycles in which every macroblock that alr_fd took has left the loop. They are
+                    not part of any loop time.
 Slot wait           Cycles in which the loop holds a macroblock (``fd_mb_valid`` and
                     ``fd_mb_ready`` transfers ahead of ``luma_info_valid`` pulses) and waits for a
                     coefficient slot. That is the case when ``coef_luma_free`` is low for the slot
@@ -423,19 +431,30 @@ Frame window        From the later of the frame's start (``start_valid`` and ``s
                     the previous report (``report_valid``) to its own report
 End-to-end          Frame window divided by the frame's macroblocks
 Bins per macroblock The model's bin count of the frame divided by its macroblocks
-Bins per cycle      Regular, terminate and bypass bins of the frame on the channels, divided by the
-                    cycles in which ``reg_valid`` or ``byp_valid`` was high or alr_cabac was busy
-                    while it coded that frame. Counting the busy cycles can only lower the figure,
+Bins per cycle      Regular, terminate and bypass bins of the frame on the two channels, divided by
+                    the frame's coder cycles. Counting the busy cycles can only lower the figure,
                     so a met target is not overstated.
-NAL stall           Those coder cycles in which ``out_valid`` was high and ``out_ready`` low
-SE starve           The other coder cycles in which neither ``reg_valid`` nor ``byp_valid`` was high
-Bound               ``entropy`` when the coder had bins offered in at least 90% of the frame window,
-                    otherwise ``pixel``. Frames narrower than 256 pixels are also named as bound by
-                    the read port, because their line bursts are shorter than 16 beats.
-Enable duty         Cycles in which the clock-gate enable (``unit_busy``, ``clk_force`` or
-                    ``flush``) of alr_cd, alr_fd, alr_rec or alr_cabac was high in the frame window,
+Bins per clocked    The same bins divided by the cycles in which the clock gate of alr_cabac was
+cycle               enabled while it coded the frame
+NAL stall           Coder cycles in which ``o_out_valid`` was high and ``i_out_ready`` low
+SE starve           The other coder cycles, in which neither ``i_reg_valid`` nor ``i_byp_valid``
+                    was high
+Bound               ``entropy`` when the coder cycles cover at least 90% of the frame window,
+                    otherwise ``pixel``. A frame one or two macroblocks wide is also named as bound
+                    by the dependency chain, because every block of a macroblock reads the one
+                    before it and no macroblock has a partner. Any other frame narrower than 256
+                    pixels is named as bound by the read port, because its line bursts are shorter
+                    than 16 beats.
+Enable duty         Enabled cycles of alr_cd, alr_fd, alr_rec or alr_cabac in the frame window,
                     divided by the frame interval, which is the larger of the window and 64 cycles
                     per macroblock. The duty over the window alone is printed beside it.
+Enabled cycles      Cycles in which any clock gate of the unit is on. Each unit has one clock input,
+                    driven by its gate in ``alr_top`` (enable ``unit_busy``, ``clk_force`` or
+                    ``flush``). A gate inside the unit can pass a clock edge only in a cycle in
+                    which that gate is on, so the meter counts the cycles of the gate in
+                    ``alr_top``. The duty of every gate of ``alr_top`` since the last reset is
+                    printed after each duty table for information. It has no target, and with one
+                    gate per unit no flop weighting applies.
 Enabled per         Enabled cycles of alr_fd and of alr_rec, each counted for the macroblock that
 macroblock          leaves the loop next, summed over the frame and divided by its macroblocks.
                     Unlike the frame window, this keeps the work of a frame with the frame when
@@ -526,6 +545,65 @@ Throughout that window the meter asserts that ``unit_busy`` and every clock-gate
 that no gated clock has an edge, and that the outputs of every unit outside alr_regs (the
 handshakes between units, the ring write pointer, the idle and busy flags and the AXI outputs)
 hold their values. With the gated clocks stopped, no register outside alr_regs can change.
+
+Loop schedule test
+------------------
+
+The ``schedule`` variant of the loop unit test (``dv/unit/loop``) runs ``alr_fd`` and
+``alr_rec`` on the frames of ``cases_schedule.txt``, first each group of frames alone from a
+flush without stalls, then all frames in one stream with stalls, a flush and a reset. Its
+checks use only the ports between the two units and the model's traces.
+
+The model traces the fine-decision cost of every candidate (field ``cost[b][r]`` of the
+macroblock trace). To make a chosen rank win, the prepare step reorders the candidates of a
+block in the descriptor: the winner moves to that rank, the candidates before it are sorted
+by falling cost and those after it keep their order. The set of candidates, and with it every
+cost, the decided mode and the reconstruction, stays as the model has it. A block whose lowest
+cost is shared is left alone, because the tie would go to the earlier candidate. A case names
+the rank (``winner``), the macroblocks (``mbs``) and the number of blocks it needs reordered
+(``forced``), and the prepare step fails when fewer can be.
+
+============================ ===================================================================
+Check                        Rule
+============================ ===================================================================
+Runs                         A run of an Intra 8x8 block enters ``alr_rec`` only for candidate 0
+                             and for a candidate whose model cost is lower than that of every
+                             earlier candidate, once each and in rank order. At the commit
+                             report every such candidate has entered.
+Reads                        A run enters ``alr_rec`` only after the commit reports of the blocks
+                             its prediction reads (own blocks, and the left macroblock's blocks 1
+                             and 3 where A is available).
+Issue order                  In a frame of Intra 8x8 macroblocks at least three wide, block 0 of
+                             every macroblock enters ``alr_rec`` before the commit report of
+                             block 3 of the macroblock before it.
+Budget                       The figure of a frame's ``budget`` row is at most the cycles given
+                             with it, which are those of Fine decision, Budget.
+============================ ===================================================================
+
+A macroblock's loop time is counted from the later of its transfer into ``alr_fd`` and the
+previous luma record to its own record, as at the top level. The budget rows are measured as
+follows:
+
+============== ==================================================================================
+Row            Measured
+============== ==================================================================================
+``trip``       Largest interval between the first runs of blocks b and b + 1 of one Intra 8x8
+               macroblock, in a frame one macroblock wide, where block b + 1 waits only for b
+``loop``       Largest loop time of the frame
+``first``      Loop time of the first macroblock after the loop ran empty
+``last``       Loop time of the last macroblock of a frame with no frame after it
+``interlace``  Largest loop time, leaving out the first and the last macroblock of the group
+``next0``      From the commit report of block 3 of the macroblock before an Intra 16x16
+               macroblock to the report of its quadrant 1, when an Intra 8x8 macroblock follows
+``next16``     The same to the report of quadrant 3, when an Intra 16x16 macroblock follows
+``pair``       Loop time of an Intra 16x16 macroblock plus that of the Intra 8x8 macroblock after it
+``average``    Average loop time of the frame, rounded up
+============== ==================================================================================
+
+A frame marked ``run=chain`` follows the frame before it without a flush, so the last
+macroblock of the first can pair with the first of the next. The flush and the reset of the
+stream pass are placed after a run of a later candidate was taken, within 8 cycles
+(``+flush_at`` and ``+reset_at`` name the frame and macroblock).
 
 Cover points
 ------------
@@ -653,12 +731,32 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.perf``
      - Throughput table with slot wait, end-to-end and bound
    * - Review 5: alternating types and the fourth candidate winning
-     - ``top.perf`` (``alternating_22``), ``top.loop`` (mixed), ``top.basic`` (single, job
-       ``fourth``)
-     - Loop time of those frames
+     - ``top.perf`` (``mbmix_12`` to ``mbmix_37``), ``top.loop`` (mixed), ``top.basic``
+       (single, job ``fourth``), ``loop.schedule``
+     - Loop time of those frames, budget rows of the loop test
    * - Review 6: slot waits on textured content at QP 22
-     - ``top.perf`` (``textured_22``)
+     - ``top.perf`` (``testsrc2_22``, ``gaussian_22``, ``checker_22``)
      - Slot-wait column
+   * - Review 18: round trip of a block with each winning rank, an unpaired Intra 8x8
+       macroblock with the fourth candidate winning every block, alternating types
+     - ``loop.schedule``, ``top.targets``
+     - Budget rows of the loop test against the figures of Fine decision, Budget, and the loop
+       targets
+   * - Probability-based reconstruction: candidate 0 and every later candidate that is cheaper
+       than all before it enter alr_rec, and no other, with a flush and a reset while a later
+       candidate is in flight
+     - ``loop.schedule``
+     - Run monitor against the model's costs, stream pass with stalls
+   * - Review 19: k.0 issued before (k-1).3 commits on a frame of Intra 8x8 macroblocks
+     - ``loop.schedule``
+     - Block 0 of every macroblock enters alr_rec before the commit report of block 3 of the
+       macroblock before it
+   * - Review 21: duty of a unit counts the cycles in which any of its gates is on
+     - ``top.targets``, ``top.perf``
+     - Duty table and gate duty line
+   * - Review 22: named throughput frames
+     - ``top.perf``, ``top.targets`` (throughput)
+     - Throughput and duty tables over the list of Throughput frames
    * - Review 7: four-bin coder timing
      - ``make synth SYN_UNIT=cabac``
      - Worst slack at the slow corner

@@ -52,7 +52,20 @@ module tb_top;
   localparam int unsigned BINS_QP = 22;
   localparam int unsigned PIPELINE_RATE = 64;
   localparam int unsigned READ_BOUND_WIDTH = 256;
+  localparam int unsigned DEPENDENCY_BOUND_WIDTH = 32;
   localparam string DUTY_NAME[DUTY_UNITS] = '{"cd", "fd", "rec", "cabac"};
+  localparam string GATE_NAME[UNIT_COUNT] = '{
+      "fetch",
+      "cd",
+      "rc",
+      "fd",
+      "rec",
+      "chroma",
+      "nbr",
+      "se",
+      "cabac",
+      "nal"
+  };
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -377,12 +390,12 @@ module tb_top;
   endfunction
 
   // macroblock bits to rate control against the model, in coding order, once each
-  int unsigned slot_job       [JOB_SLOTS];
-  int unsigned model_mb_bits  [int]       [int];
-  int unsigned model_mb_pcm   [int];
-  int unsigned seen_mb_bits   [int]       [int];
-  int unsigned next_mb_addr   [int];
-  bit          mb_bits_failed [int];
+  int unsigned slot_job      [JOB_SLOTS];
+  int unsigned model_mb_bits [int]       [int];
+  int unsigned model_mb_pcm  [int];
+  int unsigned seen_mb_bits  [int]       [int];
+  int unsigned next_mb_addr  [int];
+  bit          mb_bits_failed[int];
 
   function automatic void load_mb_bits(int unsigned index);
     int    fd;
@@ -728,28 +741,30 @@ module tb_top;
     result_t   result;
     host_job_t job;
     real       interval;
-    job                   = jobs[index];
-    result.label          = job.name;
-    result.qp             = job.qp;
-    result.width          = job.width;
-    result.mbs            = job.mbs;
-    result.loop_average   = stat.intervals ? real'(stat.loop_sum) / stat.intervals : 0.0;
-    result.loop_cycles    = real'(stat.loop_sum);
-    result.intervals      = real'(stat.intervals);
-    result.loop_max       = real'(stat.loop_max);
-    result.slot_wait      = real'(stat.slot_wait);
-    result.window         = real'(stat.done_cycle - stat.window_start);
-    result.end_to_end     = result.window / job.mbs;
-    result.bins_per_mb    = real'(job.bin_count) / job.mbs;
+    job = jobs[index];
+    result.label = job.name;
+    result.qp = job.qp;
+    result.width = job.width;
+    result.mbs = job.mbs;
+    result.loop_average = stat.intervals ? real'(stat.loop_sum) / stat.intervals : 0.0;
+    result.loop_cycles = real'(stat.loop_sum);
+    result.intervals = real'(stat.intervals);
+    result.loop_max = real'(stat.loop_max);
+    result.slot_wait = real'(stat.slot_wait);
+    result.loop_empty = real'(stat.loop_empty);
+    result.window = real'(stat.done_cycle - stat.window_start);
+    result.end_to_end = result.window / job.mbs;
+    result.bins_per_mb = real'(job.bin_count) / job.mbs;
     result.bins_per_cycle = stat.coder_cycles ? real'(stat.bin_count) / stat.coder_cycles : 0.0;
-    result.coded_bins     = real'(stat.bin_count);
-    result.coder_cycles   = real'(stat.coder_cycles);
-    result.output_stall   = real'(stat.output_stall);
-    result.input_starve   = real'(stat.input_starve);
-    result.alternating    = job.alternating;
-    result.entropy_bound  = stat.coder_cycles >= 0.9 * result.window;
-    interval              = real'(PIPELINE_RATE * job.mbs);
-    result.interval       = result.window > interval ? result.window : interval;
+    result.bins_per_clocked = stat.coder_clocked ? real'(stat.bin_count) / stat.coder_clocked : 0.0;
+    result.coded_bins = real'(stat.bin_count);
+    result.coder_cycles = real'(stat.coder_cycles);
+    result.output_stall = real'(stat.output_stall);
+    result.input_starve = real'(stat.input_starve);
+    result.alternating = job.alternating;
+    result.entropy_bound = stat.coder_cycles >= 0.9 * result.window;
+    interval = real'(PIPELINE_RATE * job.mbs);
+    result.interval = result.window > interval ? result.window : interval;
     for (int d = 0; d < DUTY_UNITS; d++) begin
       result.enabled[d] = real'(stat.enabled[d]);
     end
@@ -1561,25 +1576,30 @@ module tb_top;
   function automatic void print_results(string title, result_t rows[$]);
     $display("");
     $display("%s: throughput", title);
-    $display("%-20s %3s %5s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s  %s", "frame", "qp", "mbs",
-             "width", "loop avg", "loop max", "slotwait", "e2e/mb", "bins/mb", "bins/cyc",
-             "nalstall", "sestarve", "fd en/mb", "rec en/mb", "bound");
+    $display("%-20s %3s %5s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s  %s", "frame", "qp",
+             "mbs", "width", "loop avg", "loop max", "slotwait", "empty", "e2e/mb", "bins/mb",
+             "bins/cyc", "bins/clk", "nalstall", "sestarve", "fd en/mb", "rec en/mb", "bound");
     foreach (rows[i]) begin
       string bound;
       bound = rows[i].entropy_bound ? "entropy" : "pixel";
-      if (rows[i].width < READ_BOUND_WIDTH) begin
+      if (rows[i].width <= DEPENDENCY_BOUND_WIDTH) begin
+        bound = {bound, ", dependency chain (narrow)"};
+      end else if (rows[i].width < READ_BOUND_WIDTH) begin
         bound = {bound, ", read port (narrow)"};
       end
-      $display("%-20s %3d %5d %6d %8.1f %8.0f %8.0f %8.1f %8.1f %8.2f %8.0f %8.0f %8.1f %8.1f  %s",
-               rows[i].label, rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average,
-               rows[i].loop_max, rows[i].slot_wait, rows[i].end_to_end, rows[i].bins_per_mb,
-               rows[i].bins_per_cycle, rows[i].output_stall, rows[i].input_starve,
-               rows[i].loop_enabled[0] / rows[i].mbs, rows[i].loop_enabled[1] / rows[i].mbs, bound);
+      $display(
+          "%-20s %3d %5d %6d %8.1f %8.0f %8.0f %8.0f %8.1f %8.1f %8.2f %8.2f %8.0f %8.0f %8.1f %8.1f  %s",
+          rows[i].label, rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average,
+          rows[i].loop_max, rows[i].slot_wait, rows[i].loop_empty, rows[i].end_to_end,
+          rows[i].bins_per_mb, rows[i].bins_per_cycle, rows[i].bins_per_clocked,
+          rows[i].output_stall, rows[i].input_starve, rows[i].loop_enabled[0] / rows[i].mbs,
+          rows[i].loop_enabled[1] / rows[i].mbs, bound);
     end
     print_duty(title, rows);
   endfunction
 
   function automatic void print_duty(string title, result_t rows[$]);
+    string gates;
     $display("%s: enable duty per qp, over the frame interval (over the encode time)", title);
     $display("%3s %6s %16s %16s %16s %16s", "qp", "frames", "cd", "fd", "rec", "cabac");
     for (int qp = 0; qp <= QP_MAX; qp++) begin
@@ -1614,6 +1634,20 @@ module tb_top;
       end
       $display("%s", text);
     end
+
+    // every gate of alr_top over the whole run, not a target
+    gates = "gate duty since reset:";
+    for (int u = 0; u < UNIT_COUNT; u++) begin
+      gates = {
+        gates,
+        $sformatf(
+            " %s %0.1f%%",
+            GATE_NAME[u],
+            u_meter.cycle ? 100.0 * u_meter.enabled_total[u] / u_meter.cycle : 0.0
+        )
+      };
+    end
+    $display("%s", gates);
   endfunction
 
   // every variant prints the verdicts, and only the one that measures them fails on a miss

@@ -49,9 +49,8 @@ module tb_top_meter
   longint unsigned             loop_accepted;
   longint unsigned             info_count;
   longint unsigned             last_info_cycle;
-  logic            [JOB_W-1:0] last_info_job;
-  bit                          last_info_seen;
   longint unsigned             wait_since_info;
+  longint unsigned             empty_since_info;
   longint unsigned             loop_enabled_since[         2];
 
   // bin channels
@@ -78,8 +77,9 @@ module tb_top_meter
     end
     loop_accepted      = 0;
     info_count         = 0;
-    last_info_seen     = 1'b0;
+    last_info_cycle    = cycle;
     wait_since_info    = 0;
+    empty_since_info   = 0;
     loop_enabled_since = '{default: 0};
     bypass_declared    = 0;
     bypass_sent        = 0;
@@ -152,40 +152,39 @@ module tb_top_meter
             end
           end
           if (waiting) wait_since_info++;
+        end else begin
+          empty_since_info++;
         end
 
         // fd and rec cycles go to the macroblock that leaves the loop next
         loop_enabled_since[0] += longint'(i_gate_enable[UNIT_FD]);
         loop_enabled_since[1] += longint'(i_gate_enable[UNIT_REC]);
         if (i_info_valid) begin
-          logic [JOB_W-1:0] slot;
+          logic            [JOB_W-1:0] slot;
+          longint unsigned             interval;
           slot = i_info.pos.job;
           if (longint'(i_info_slot) != info_count % COEF_SLOTS) begin
             $error("meter: macroblock %0d of the loop wrote slot %0d, expected %0d", info_count,
                    i_info_slot, info_count % COEF_SLOTS);
           end
+          interval = cycle - last_info_cycle - wait_since_info - empty_since_info;
           if (open_frame[slot].valid) begin
             open_frame[slot].mbs++;
             for (int d = 0; d < 2; d++) begin
               open_frame[slot].loop_enabled[d] += loop_enabled_since[d];
             end
-            if (last_info_seen && (last_info_job == slot ||
-                                   open_frame[slot].start_cycle < last_info_cycle)) begin
-              longint unsigned interval;
-              interval = cycle - last_info_cycle - wait_since_info;
-              open_frame[slot].intervals++;
-              open_frame[slot].loop_sum += interval;
-              open_frame[slot].slot_wait += wait_since_info;
-              if (interval > open_frame[slot].loop_max) begin
-                open_frame[slot].loop_max = interval;
-              end
+            open_frame[slot].intervals++;
+            open_frame[slot].loop_sum += interval;
+            open_frame[slot].slot_wait += wait_since_info;
+            open_frame[slot].loop_empty += empty_since_info;
+            if (interval > open_frame[slot].loop_max) begin
+              open_frame[slot].loop_max = interval;
             end
           end
           info_count++;
-          last_info_seen     = 1'b1;
           last_info_cycle    = cycle;
-          last_info_job      = slot;
           wait_since_info    = 0;
+          empty_since_info   = 0;
           loop_enabled_since = '{default: 0};
         end
 
@@ -237,6 +236,9 @@ module tb_top_meter
         end
         if (i_byp_valid && i_byp_ready) begin
           bypass_sent += longint'(i_byp_count);
+        end
+        if (i_gate_enable[UNIT_CABAC]) begin
+          open_frame[coder_job].coder_clocked++;
         end
         if (i_reg_valid || i_byp_valid || i_unit_busy[UNIT_CABAC]) begin
           open_frame[coder_job].coder_cycles++;
