@@ -5,6 +5,8 @@ module tb_loop;
   localparam int unsigned ROWBUF_LATENCY = 2;
   localparam int unsigned NBR_LATENCY = 2;
   localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned LOOP_BOUND = 400;
+  localparam int unsigned SETUP_TO_OFFER = 5;
 
   typedef struct {
     int                           frame;
@@ -41,6 +43,9 @@ module tb_loop;
     string name;
     int    first;
     int    count;
+    string budget;
+    int    limit;
+    string run;
   } frame_t;
 
   typedef struct {
@@ -131,7 +136,6 @@ module tb_loop;
   int                              infos_seen;
   int                              infos_total;
   int                              reduced_total;
-  int                              costs_checked;
   int                              written_tag;
   int                              commits_seen;
   int                              releases_seen;
@@ -153,8 +157,25 @@ module tb_loop;
   longint                          fd_at_last;
   longint                          rec_at_last;
   int                              loop_max;
-  longint                          setup_cycle       [            4] [  4];
-  bit                              setup_i16         [            4];
+  longint                          offer_at          [int];
+  longint                          commit_at         [int];
+  longint                          accept_at         [int];
+  longint                          info_at           [int];
+  longint                          loop_time         [int];
+  longint                          last_record;
+  longint                          opened_at         [int];
+  bit            [            3:0] runs_seen         [int];
+  int                              tag_mb            [            4];
+  longint                          progress_max;
+  bit                              probability;
+  int                              budget_rows;
+  int                              schedule_errors;
+  int                              budget_met;
+  int                              order_frames;
+  int                              flush_frame;
+  int                              flush_mb;
+  int                              reset_frame;
+  int                              reset_mb;
   longint                          block_total;
   int                              block_count;
   int                              block_max;
@@ -257,13 +278,23 @@ module tb_loop;
           frames[frames.size()-1].count = mbs.size() - frames[frames.size()-1].first;
         void'($fscanf(
             fd,
-            "%d %d %d %d %s",
+            "%d %d %d %d %s %s %s",
             frame.index,
             frame.width_mbs,
             frame.height_mbs,
             frame.qp,
-            frame.name
+            frame.name,
+            frame.budget,
+            frame.run
         ));
+        frame.limit = 0;
+        for (int k = 0; k < frame.budget.len(); k++) begin
+          if (frame.budget[k] == ":") begin
+            frame.limit  = frame.budget.substr(k + 1, frame.budget.len() - 1).atoi();
+            frame.budget = frame.budget.substr(0, k - 1);
+            break;
+          end
+        end
         frame.first = mbs.size();
         frame.count = 0;
         frames.push_back(frame);
@@ -360,6 +391,14 @@ module tb_loop;
 
   // models lose everything in flight on an abort
   function automatic void clear_models();
+    offer_at.delete();
+    commit_at.delete();
+    accept_at.delete();
+    info_at.delete();
+    loop_time.delete();
+    last_record = 0;
+    opened_at.delete();
+    runs_seen.delete();
     rb_pending.delete();
     nbr_pending.delete();
     accept_order.delete();
@@ -497,6 +536,7 @@ module tb_loop;
     if (rst_n && !flush) begin
       if (mb_valid && mb_ready) begin
         slot_mb[accepted%COEF_SLOTS].push_back(accept_order[accepted]);
+        accept_at[accept_order[accepted]] = cycle;
         accepted <= accepted + 1;
       end
       if (coef_wr_valid) begin
@@ -540,7 +580,18 @@ module tb_loop;
           $fatal(1, "info record for slot %0d without a macroblock", info_slot);
         end
         index = slot_mb[info_slot].pop_front();
-        mb    = mbs[index];
+        mb = mbs[index];
+        info_at[index] = cycle;
+        loop_time[index] = cycle - (accept_at[index] > last_record ? accept_at[index] : last_record);
+        last_record = cycle;
+        if (!stalls && opened_at.exists(index)) begin
+          if (cycle - opened_at[index] > progress_max) progress_max = cycle - opened_at[index];
+          if (cycle - opened_at[index] > LOOP_BOUND) begin
+            $error("%s macroblock %0d took %0d cycles from its first run to its record",
+                   frames[mb.frame].name, mb.addr, cycle - opened_at[index]);
+            errors++;
+          end
+        end
         if (slot_written[info_slot] != '1) begin
           $error("info record for slot %0d before every word was written (%h)", info_slot,
                  slot_written[info_slot]);
@@ -586,12 +637,6 @@ module tb_loop;
                    frames[mb.frame].name, mb.addr, b, info.modes[b], mb.i16 ? 0 : mb.final_mode[b]);
             errors++;
           end
-          if (!mb.i16 && int'(u_fd.mode_r[written_tag][b]) != mb.final_mode[b]) begin
-            $error("%s macroblock %0d block %0d final mode %0d, expected %0d",
-                   frames[mb.frame].name, mb.addr, b, u_fd.mode_r[written_tag][b],
-                   mb.final_mode[b]);
-            errors++;
-          end
         end
         for (int b = 0; b < 4; b++) begin
           if (!mb.i16 && !mb.prev_flag[b] && int'(info.rem_mode[b]) != mb.rem_mode[b]) begin
@@ -625,48 +670,152 @@ module tb_loop;
     end
   end
 
-  // measurement and watchdog
+  // macroblock of a run, from its coefficient slot
+  function automatic int slot_owner(int slot);
+    if (slot_mb[slot].size() == 0) return -1;
+    return slot_mb[slot][0];
+  endfunction
+
+  // ranks that must enter alr_rec: the first, then each one cheaper than all before it
+  function automatic bit [3:0] expected_runs(int index, int b);
+    bit [3:0] runs;
+    int       best;
+    runs = 4'b0001;
+    best = mbs[index].cost[b][0];
+    for (int r = 1; r < mbs[index].cand_count[b]; r++) begin
+      if (mbs[index].cost[b][r] < best) begin
+        runs[r] = 1'b1;
+        best    = mbs[index].cost[b][r];
+      end
+    end
+    return runs;
+  endfunction
+
+  function automatic string cost_text(int index, int b);
+    string text;
+    text = $sformatf("%0d", mbs[index].cost[b][0]);
+    for (int r = 1; r < mbs[index].cand_count[b]; r++) begin
+      text = {text, $sformatf(" %0d", mbs[index].cost[b][r])};
+    end
+    return text;
+  endfunction
+
+  // schedule faults repeat on every block, so only the first few are printed
+  function automatic void schedule_error(string text);
+    if (schedule_errors < 30) $display("ERROR %s", text);
+    schedule_errors++;
+    errors++;
+  endfunction
+
+  function automatic string block_name(int index, int b);
+    return
+        $sformatf("%s macroblock %0d block %0d", frames[mbs[index].frame].name, mbs[index].addr, b);
+  endfunction
+
+  // port monitor: runs, decisions and commits between alr_fd and alr_rec
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && !flush) begin
+    if (!rst_n || flush) begin
+      tag_mb = '{default: -1};
+    end else begin
       if (fd_busy) fd_enabled <= fd_enabled + 1;
       if (rec_busy) rec_enabled <= rec_enabled + 1;
-      if (u_fd.cost_valid) begin
-        int  index;
-        int  rank;
-        int  blk;
-        int  tag;
-        mb_t mb;
-        tag   = int'(u_fd.slot_tag_r[u_fd.u_sched.cost_tag.slot]);
-        blk   = int'(u_fd.slot_blk_r[u_fd.u_sched.cost_tag.slot]);
-        rank  = int'(u_fd.u_sched.cost_tag.index);
-        index = frames[seq_frame[u_fd.info_r[tag].pos.frame_seq]].first;
-        index = index + int'(u_fd.info_r[tag].pos.mb_addr);
-        mb    = mbs[index];
-        if (int'(u_fd.cost) != mb.cost[blk][rank]) begin
-          $error("%s macroblock %0d block %0d candidate %0d cost %0d, expected %0d",
-                 frames[mb.frame].name, mb.addr, blk, rank, u_fd.cost, mb.cost[blk][rank]);
-          errors++;
+
+      // first offer of each block or quadrant
+      if (blk_valid && blk.op == REC_RUN) begin
+        int index;
+        index = slot_owner(int'(blk.slot));
+        if (index >= 0 && !offer_at.exists(4 * index + int'(blk.blk))) begin
+          offer_at[4*index+int'(blk.blk)] = cycle;
+          if (!opened_at.exists(index)) opened_at[index] = cycle;
         end
-        costs_checked <= costs_checked + 1;
       end
-      if (u_fd.decide) wins[u_fd.decide_index] <= wins[u_fd.decide_index] + 1;
-      restart_seen <= u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0);
-      if (u_fd.load && !u_fd.load_commit && !u_fd.load_quad && (u_fd.load_index != 0)) begin
-        restarts <= restarts + 1;
+
+      restart_seen <= blk_valid && blk_ready && blk.op == REC_RUN && !blk.i16 && blk.cand != 0;
+      if (blk_valid && blk_ready && blk.op == REC_RUN) begin
+        int index;
+        int key;
+        index = slot_owner(int'(blk.slot));
+        if (index < 0) begin
+          $error("run for slot %0d, which holds no macroblock", blk.slot);
+          errors++;
+        end else begin
+          tag_mb[blk.tag] = index;
+          key             = 4 * index + int'(blk.blk);
+          if (!blk.i16 && blk.cand != 0) restarts <= restarts + 1;
+          if (!blk.i16 && !runs_seen.exists(key)) runs_seen[key] = '0;
+          if (!blk.i16 && probability) begin
+            bit [3:0] expected;
+            expected = expected_runs(index, int'(blk.blk));
+            if (!expected[blk.cand] || runs_seen[key][blk.cand]
+                || (runs_seen[key] >> blk.cand) != '0) begin
+              schedule_error($sformatf(
+                             "%s: costs %s, candidate %0d entered alr_rec after %b, expected only %b in rank order",
+                             block_name(
+                                 index, int'(blk.blk)
+                             ),
+                             cost_text(
+                                 index, int'(blk.blk)
+                             ),
+                             blk.cand,
+                             runs_seen[key],
+                             expected
+                             ));
+
+            end
+          end
+          if (!blk.i16) runs_seen[key][blk.cand] = 1'b1;
+        end
+      end
+
+      if (done_valid && done.commit) begin
+        int index;
+        index = tag_mb[done.tag];
+        if (index < 0) begin
+          $error("commit of tag %0d block %0d before any run of it", done.tag, done.blk);
+          errors++;
+        end else begin
+          int key;
+          key            = 4 * index + int'(done.blk);
+          commit_at[key] = cycle;
+          if (!mbs[index].i16 && !mbs[index].reduced) begin
+            int rank;
+            rank = 0;
+            for (int r = 0; r < mbs[index].cand_count[done.blk]; r++) begin
+              if (mbs[index].cand_mode[done.blk][r] == mbs[index].final_mode[done.blk]) begin
+                rank = r;
+                break;
+              end
+            end
+            wins[rank] <= wins[rank] + 1;
+            if (probability && runs_seen[key] != expected_runs(index, int'(done.blk))) begin
+              schedule_error($sformatf(
+                             "%s: costs %s, committed after the runs %b, expected %b",
+                             block_name(
+                                 index, int'(done.blk)
+                             ),
+                             cost_text(
+                                 index, int'(done.blk)
+                             ),
+                             runs_seen[key],
+                             expected_runs(
+                                 index, int'(done.blk)
+                             )
+                             ));
+
+            end
+          end
+          if (!stalls && !mbs[index].i16 && !mbs[index].reduced) begin
+            longint latency;
+            latency = cycle - offer_at[key];
+            block_total <= block_total + latency;
+            block_count <= block_count + 1;
+            if (int'(latency) > block_max) block_max <= int'(latency);
+          end
+        end
       end
       if (done_valid && done.written) written_tag <= int'(done.written_tag);
-      if (u_fd.setup) begin
-        setup_cycle[u_fd.setup_tag][u_fd.setup_blk] <= cycle;
-        setup_i16[u_fd.setup_tag]                   <= u_fd.setup_i16;
-      end
-      if (done_valid && done.commit && !setup_i16[done.tag] && !stalls) begin
-        longint latency;
-        latency = cycle - setup_cycle[done.tag][done.blk];
-        block_total <= block_total + latency;
-        block_count <= block_count + 1;
-        if (int'(latency) > block_max) block_max <= int'(latency);
-      end
+
       if (cycle - last_progress > WATCHDOG)
         $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG);
     end
@@ -687,6 +836,7 @@ module tb_loop;
     foreach (frames[f]) begin
       frame_t frame;
       int     row_slot;
+      if (frames[f].run == "timing") continue;
       frame                        = frames[f];
       jobs[f%JOB_SLOTS].width_mbs  = MB_X_W'(frame.width_mbs);
       jobs[f%JOB_SLOTS].height_mbs = MB_Y_W'(frame.height_mbs);
@@ -744,27 +894,136 @@ module tb_loop;
     repeat (4) @(negedge clk);
   endtask
 
+  // loop time of a macroblock: from the later of the previous record and its own acceptance
+  // setup of block 0, which the port shows SETUP_TO_OFFER cycles later as its first run
+  function automatic longint setup_of(int index);
+    return offer_at[4*index] - SETUP_TO_OFFER;
+  endfunction
+
+  function automatic int rows_in(int first, int last);
+    int rows;
+    rows = 0;
+    for (int f = first; f <= last; f++) rows += frames[f].height_mbs;
+    return rows;
+  endfunction
+
+  function automatic void check_budget(int f, int group_first, int group_last);
+    frame_t frame;
+    longint measured;
+    longint total;
+    int     count;
+    frame = frames[f];
+    if (frame.budget == "-") return;
+    measured = 0;
+    total    = 0;
+    count    = 0;
+    for (int index = frame.first; index < frame.first + frame.count; index++) begin
+      mb_t    mb;
+      longint value;
+      bit     has_next;
+      mb       = mbs[index];
+      has_next = index + 1 < frame.first + frame.count;
+      case (frame.budget)
+        "first": if (index == group_first) measured = info_at[index] - setup_of(index);
+        "last":  if (index == group_last) measured = info_at[index] - setup_of(index);
+        "alone": begin
+          if (!mb.i16 && !mb.reduced && commit_at[4*index+3] - setup_of(index) > measured) begin
+            measured = commit_at[4*index+3] - setup_of(index);
+          end
+        end
+        "interlace": begin
+          if (index != group_first && index != group_last && loop_time[index] > measured) begin
+            measured = loop_time[index];
+          end
+        end
+        "trip": begin
+          if (!mb.i16 && !mb.reduced) begin
+            for (int b = 0; b < 3; b++) begin
+              value = offer_at[4*index+b+1] - offer_at[4*index+b];
+              if (value > measured) measured = value;
+            end
+          end
+        end
+        "loop", "average": begin
+          value = loop_time[index];
+          total += value;
+          count++;
+          if (value > measured) measured = value;
+        end
+        "next0", "next16": begin
+          // from the commit that let the intra 16x16 macroblock start to the one that lets the next start
+          if ((mb.i16 || mb.reduced) && index > frame.first && has_next
+              && (frame.budget == "next16") == (mbs[index+1].i16 || mbs[index+1].reduced)) begin
+            value = commit_at[4*index+(frame.budget=="next16"?3 : 1)] - commit_at[4*index-1];
+            if (value > measured) measured = value;
+          end
+        end
+        "pair": begin
+          if ((mb.i16 || mb.reduced) && has_next && !mbs[index+1].i16 && !mbs[index+1].reduced) begin
+            value = loop_time[index] + loop_time[index+1];
+            if (value > measured) measured = value;
+          end
+        end
+        default: $fatal(1, "%s: unknown budget row %s", frame.name, frame.budget);
+      endcase
+    end
+    if (frame.budget == "average") measured = count ? (total + count - 1) / count : 0;
+    budget_rows++;
+    if (measured > 0 && measured <= frame.limit) budget_met++;
+    $display("budget %s %s: %0d cycles, at most %0d: %s", frame.name, frame.budget, measured,
+             frame.limit, measured > 0 && measured <= frame.limit ? "met" : "MISSED");
+  endfunction
+
+  // a frame of intra 8x8 macroblocks must not wait for (k-1).3 before issuing k.0
+  function automatic void check_issue_order(int f);
+    frame_t frame;
+    frame = frames[f];
+    if (frame.width_mbs < 3) return;
+    for (int index = frame.first; index < frame.first + frame.count; index++) begin
+      if (mbs[index].i16 || mbs[index].reduced) return;
+    end
+    for (int index = frame.first + 1; index < frame.first + frame.count; index++) begin
+      if (offer_at[4*index] >= commit_at[4*index-1]) begin
+        schedule_error($sformatf(
+                       "%s macroblock %0d block 0 entered alr_rec in cycle %0d, after block 3 of the macroblock before committed in cycle %0d",
+                       frame.name,
+                       mbs[index].addr,
+                       offer_at[4*index],
+                       commit_at[4*index-1]
+                       ));
+
+      end
+    end
+    order_frames++;
+  endfunction
+
   initial begin
-    int seed;
-    seed           = $urandom(11);
-    errors         = 0;
-    wins           = '{default: 0};
-    restarts       = 0;
-    abort_restarts = 0;
-    cycle          = 0;
-    last_progress  = 0;
-    row_slot_next  = 0;
-    infos_seen     = 0;
-    infos_total    = 0;
-    reduced_total  = 0;
-    costs_checked  = 0;
-    recon_checked  = 0;
-    commits_seen   = 0;
-    stalls         = 1'b0;
-    jobs           = '0;
-    rst_n          = 1'b0;
-    flush          = 1'b0;
-    mb_valid       = 1'b0;
+    int    seed;
+    string point;
+    seed            = $urandom(11);
+    errors          = 0;
+    wins            = '{default: 0};
+    restarts        = 0;
+    abort_restarts  = 0;
+    cycle           = 0;
+    last_progress   = 0;
+    row_slot_next   = 0;
+    infos_seen      = 0;
+    infos_total     = 0;
+    reduced_total   = 0;
+    progress_max    = 0;
+    budget_rows     = 0;
+    schedule_errors = 0;
+    budget_met      = 0;
+    order_frames    = 0;
+    probability     = $test$plusargs("probability");
+    recon_checked   = 0;
+    commits_seen    = 0;
+    stalls          = 1'b0;
+    jobs            = '0;
+    rst_n           = 1'b0;
+    flush           = 1'b0;
+    mb_valid        = 1'b0;
     load_vectors();
     type_changes = 0;
     foreach (mbs[k]) begin
@@ -784,45 +1043,73 @@ module tb_loop;
     block_total       = 0;
     block_count       = 0;
     block_max         = 0;
-    foreach (frames[f]) begin
+    for (int f = 0; f < frames.size(); f++) begin
       longint start;
       longint fd_start;
       longint rec_start;
+      int     last;
+      int     count;
+      if (frames[f].run == "stream") continue;
+      last  = f;
+      count = frames[f].count;
+      while (last + 1 < frames.size() && frames[last+1].run == "chain") begin
+        last++;
+        count += frames[last].count;
+      end
       start      = cycle;
       fd_start   = fd_enabled;
       rec_start  = rec_enabled;
       loop_max   = 0;
       info_frame = 0;
       info_max   = 0;
-      run_single(f);
+      run_group(f, last);
       drain();
-      if (releases_seen != frames[f].height_mbs) begin
-        $error("%s released %0d rows of %0d", frames[f].name, releases_seen, frames[f].height_mbs);
+      if (releases_seen != rows_in(f, last)) begin
+        $error("%s released %0d rows of %0d", frames[f].name, releases_seen, rows_in(f, last));
         errors++;
       end
+      for (int g = f; g <= last; g++) begin
+        check_budget(g, frames[f].first, frames[last].first + frames[last].count - 1);
+        if (probability) check_issue_order(g);
+      end
+
       // loop time as the throughput report counts it: between records, first one excluded
-      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f  %8.1f  %8d  %5.1f  %6.1f", frames[f].name,
-               frames[f].qp, frames[f].count, real'(cycle - start) / frames[f].count, loop_max,
-               real'(fd_enabled - fd_start) / frames[f].count,
-               real'(rec_enabled - rec_start) / frames[f].count,
+      $display("%-16s %2d  %3d  %6.1f  %3d  %6.1f  %6.1f  %8.1f  %8d  %5.1f  %6.1f",
+               frames[f].name, frames[f].qp, count, real'(cycle - start) / count, loop_max,
+               real'(fd_enabled - fd_start) / count, real'(rec_enabled - rec_start) / count,
                real'(info_last - info_first) / (info_frame - 1), info_max,
                real'(fd_at_last - fd_at_first) / (info_frame - 1),
                real'(rec_at_last - rec_at_first) / (info_frame - 1));
+      f = last;
     end
     $display("intra 8x8 block from setup to commit: average %0.1f, max %0d cycles",
              real'(block_total) / block_count, block_max);
     $display("macroblock from open to its last coefficient word: max %0d cycles", progress_max);
 
     // every frame in one stream, with stalls, a flush and a reset in mid-macroblock
+    flush_frame = 3;
+    flush_mb    = 2;
+    reset_frame = 8;
+    reset_mb    = 5;
+    if ($value$plusargs("flush_at=%s", point))
+      void'($sscanf(point, "%d:%d", flush_frame, flush_mb));
+    if ($value$plusargs("reset_at=%s", point))
+      void'($sscanf(point, "%d:%d", reset_frame, reset_mb));
     stalls = 1'b1;
     do_reset(1'b1);
     stream_seq = 0;
-    run_frames(3, 2, 1'b0);
+    run_frames(flush_frame, flush_mb, 1'b0);
     drain();
-    run_frames(8, 5, 1'b1);
+    run_frames(reset_frame, reset_mb, 1'b1);
     drain();
-    $display("macroblocks checked %0d, candidate costs %0d, top-line commits %0d", infos_total,
-             costs_checked, commits_seen);
+    $display("macroblocks checked %0d, top-line commits %0d", infos_total, commits_seen);
+    if (probability) begin
+      $display(
+          "intra 8x8 frames with every k.0 issued before (k-1).3 committed: %0d, budget rows met %0d of %0d",
+          order_frames, budget_met, budget_rows);
+      $display("schedule faults %0d", schedule_errors);
+      if (budget_met != budget_rows) errors++;
+    end
     $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, runs of later candidates %0d",
              wins[0], wins[1], wins[2], wins[3], restarts);
     $display("reduced macroblocks checked %0d", reduced_total);
@@ -854,61 +1141,44 @@ module tb_loop;
     $finish;
   end
 
-  // scoreboard of the testbench: blocks reported committed, and when each tag opened
-  bit     [3:0] seen_commit      [4];
-  bit           seen_avail_a     [4];
-  longint       opened_at        [4];
-  longint       progress_max = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      foreach (seen_commit[t]) seen_commit[t] = '0;
-      seen_commit[0] = 4'hf;
-    end else begin
-      if (u_fd.open) begin
-        seen_commit[u_fd.open_tag]  = '0;
-        seen_avail_a[u_fd.open_tag] = u_fd.entry_mb[u_fd.open_entry].cd.pos.avail_a;
-        opened_at[u_fd.open_tag]    = cycle;
-      end
-      if (done_valid && done.commit) seen_commit[done.tag][done.blk] = 1'b1;
-      if (done_valid && done.written && !stalls
-          && cycle - opened_at[done.written_tag] > progress_max) begin
-        progress_max = cycle - opened_at[done.written_tag];
-      end
+  // blocks that a block reads, as macroblock index times 4 plus block
+  function automatic void block_reads(int index, int b, ref int keys[$]);
+    bit left;
+    left = mbs[index].avail[0] && index > frames[mbs[index].frame].first;
+    keys.delete();
+    if (mbs[index].i16 || mbs[index].reduced) begin
+      if (left) keys = '{4 * index - 3, 4 * index - 1};
+      return;
     end
-  end
-
-  // a commit report counts in its own cycle, since its pixels are passed straight through
-  function automatic bit setup_reads_committed();
-    bit [3:0] own;
-    bit [3:0] left;
-    bit       avail_a;
-    own     = seen_commit[u_fd.setup_tag];
-    left    = seen_commit[u_fd.setup_left];
-    avail_a = seen_avail_a[u_fd.setup_tag];
-    if (done_valid && done.commit && done.tag == u_fd.setup_tag) own[done.blk] = 1'b1;
-    if (done_valid && done.commit && done.tag == u_fd.setup_left) left[done.blk] = 1'b1;
-    if (u_fd.setup_i16) return !avail_a || (left[1] && left[3]);
-    case (u_fd.setup_blk)
-      2'd0: return !avail_a || left[1];
-      2'd1: return own[0];
-      2'd2: return own[0] && own[1] && (!avail_a || (left[1] && left[3]));
-      default: return own[0] && own[1] && own[2];
+    case (b)
+      0: if (left) keys = '{4 * index - 3};
+      1: keys = '{4 * index};
+      2: begin
+        keys = '{4 * index, 4 * index + 1};
+        if (left) keys = '{4 * index, 4 * index + 1, 4 * index - 3, 4 * index - 1};
+      end
+      default: keys = '{4 * index, 4 * index + 1, 4 * index + 2};
     endcase
   endfunction
 
-  a_loop_read_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    u_fd.setup |-> setup_reads_committed())
-  else $error("block set up before the blocks it reads were reported committed");
-
-  // without stalls every opened macroblock leaves the loop within LOOP_BOUND cycles
-  localparam int unsigned LOOP_BOUND = 400;
-
-  a_loop_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    done_valid && done.written && !stalls |-> cycle - opened_at[done.written_tag] <= LOOP_BOUND)
-  else $error("macroblock took more than %0d cycles from open to its last word", LOOP_BOUND);
+  // a run carries a prediction, so its block must have been set up after the blocks it reads
+  always @(posedge clk) begin
+    if (rst_n && !flush && blk_valid && blk_ready && blk.op == REC_RUN) begin
+      int index;
+      int keys  [$];
+      index = slot_owner(int'(blk.slot));
+      if (index >= 0) begin
+        block_reads(index, int'(blk.blk), keys);
+        foreach (keys[k]) begin
+          if (!commit_at.exists(keys[k])) begin
+            $error("%s entered alr_rec before macroblock %0d block %0d was reported committed",
+                   block_name(index, int'(blk.blk)), mbs[keys[k]/4].addr, keys[k] % 4);
+            errors++;
+          end
+        end
+      end
+    end
+  end
 
   // the decision of a block always reaches reconstruction before its first run leaves the pipeline
   a_decided_in_time :
@@ -916,34 +1186,36 @@ module tb_loop;
     u_rec.out_valid_r && !u_rec.superseded |-> u_rec.decided)
   else $error("reconstruction waited on an undecided block");
 
-  // one frame from a clean state, so the timing of every frame is its own
-  task automatic run_single(int f);
-    frame_t frame;
-    int     row_slot;
+  // frames from a clean state, back to back, so the timing of every group is its own
+  task automatic run_group(int first, int last);
+    int row_slot;
     do_reset(1'b0);
-    frame                        = frames[f];
-    jobs[f%JOB_SLOTS].width_mbs  = MB_X_W'(frame.width_mbs);
-    jobs[f%JOB_SLOTS].height_mbs = MB_Y_W'(frame.height_mbs);
-    jobs[f%JOB_SLOTS].frame_mbs  = MB_ADDR_W'(frame.count);
-    seq_frame[0]                 = f;
-    last_commit_cycle            = 0;
-    for (int n = 0; n < frame.count; n++) begin
-      int index;
-      index = frame.first + n;
-      if (mbs[index].x == 0) begin
-        row_slot            = row_slot_next;
-        row_first[row_slot] = index;
-        row_slot_next       = (row_slot_next + 1) % ROW_SLOTS_MAX;
+    last_commit_cycle = 0;
+    for (int f = first; f <= last; f++) begin
+      frame_t frame;
+      frame                        = frames[f];
+      jobs[f%JOB_SLOTS].width_mbs  = MB_X_W'(frame.width_mbs);
+      jobs[f%JOB_SLOTS].height_mbs = MB_Y_W'(frame.height_mbs);
+      jobs[f%JOB_SLOTS].frame_mbs  = MB_ADDR_W'(frame.count);
+      seq_frame[f-first]           = f;
+      for (int n = 0; n < frame.count; n++) begin
+        int index;
+        index = frame.first + n;
+        if (mbs[index].x == 0) begin
+          row_slot            = row_slot_next;
+          row_first[row_slot] = index;
+          row_slot_next       = (row_slot_next + 1) % ROW_SLOTS_MAX;
+        end
+        mb_valid = 1'b1;
+        mb_in    = descriptor(index, f - first, row_slot);
+        accept_order.push_back(index);
+        forever begin
+          @(posedge clk);
+          if (mb_ready) break;
+        end
+        @(negedge clk);
+        mb_valid = 1'b0;
       end
-      mb_valid = 1'b1;
-      mb_in    = descriptor(index, 0, row_slot);
-      accept_order.push_back(index);
-      forever begin
-        @(posedge clk);
-        if (mb_ready) break;
-      end
-      @(negedge clk);
-      mb_valid = 1'b0;
     end
   endtask
 
