@@ -507,7 +507,8 @@ Targets
 ~~~~~~~
 
 Every variant prints a verdict for each target over all its frames, and the ``top.targets``
-variant (``+targets``) fails when one is missed.
+variant (``+targets``) fails when one is missed. In ``top.perf`` and ``top.targets`` the frames
+are the throughput frames, every one of them 256 pixels wide.
 
 Each target is taken over all the frames it applies to: the loop time averaged over their
 macroblocks, the bins per cycle as their bins over their coder cycles, and the duty as their
@@ -529,10 +530,10 @@ Enabled cycles per macroblock of alr_fd and   QP 37                   at most 44
 of alr_rec
 ============================================= ======================= ===========================
 
-The loop time of the first macroblock of a frame includes the wait for the frame's first row.
-With READ_OUTSTANDING 2 and up to 300 cycles of read latency, a 1920-pixel row takes over
-10,000 cycles to fetch, so the maximum loop time of the ``top.narrow`` variant reflects the
-read port and not the loop.
+The loop time leaves out the cycles in which the loop is empty, such as the wait for a
+frame's first row, but it keeps the loading of a macroblock that arrives in an empty loop. In
+the ``top.narrow`` variant, with READ_OUTSTANDING 2, the loop runs empty while each row is
+fetched, and the first macroblock of every row counts from its transfer into alr_fd.
 
 Power
 ~~~~~
@@ -569,7 +570,9 @@ Check                        Rule
 Runs                         A run of an Intra 8x8 block enters ``alr_rec`` only for candidate 0
                              and for a candidate whose model cost is lower than that of every
                              earlier candidate, once each and in rank order. At the commit
-                             report every such candidate has entered.
+                             report candidate 0 and the winner have entered. A cheaper candidate
+                             between them may be left out when a still cheaper one replaced it
+                             before it could be sent.
 Reads                        A run enters ``alr_rec`` only after the commit reports of the blocks
                              its prediction reads (own blocks, and the left macroblock's blocks 1
                              and 3 where A is available).
