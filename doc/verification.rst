@@ -606,7 +606,8 @@ Row            Measured
 A frame marked ``run=chain`` follows the frame before it without a flush, so the last
 macroblock of the first can pair with the first of the next. The flush and the reset of the
 stream pass are placed after a run of a later candidate was taken, within 8 cycles
-(``+flush_at`` and ``+reset_at`` name the frame and macroblock).
+(``+flush_at`` and ``+reset_at`` name the frame and macroblock). With ``+trace_runs`` the test
+prints every run, decision and commit report with its cycle and macroblock.
 
 Cover points
 ------------
