@@ -416,7 +416,8 @@ Loop time           Cycles from the later of the previous luma record (``luma_in
                     macroblock's own transfer into alr_fd (``fd_mb_valid`` and ``fd_mb_ready``) to
                     its luma record, less the slot-wait cycles in that interval. Every macroblock
                     counts, including the first of a frame, the first after the loop ran empty and
-                    the last of a frame. The table gives the average and the maximum per frame.
+                    the last of a frame. The table gives the average and the maximum per frame,
+                    with the address of the macroblock that took the maximum.
 Loop empty          Cycles in which every macroblock that alr_fd took has left the loop. They are
                     not part of any loop time.
 Slot wait           Cycles in which the loop holds a macroblock (``fd_mb_valid`` and

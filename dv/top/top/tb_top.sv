@@ -750,6 +750,7 @@ module tb_top;
     result.loop_cycles = real'(stat.loop_sum);
     result.intervals = real'(stat.intervals);
     result.loop_max = real'(stat.loop_max);
+    result.loop_max_mb = stat.loop_max_mb;
     result.slot_wait = real'(stat.slot_wait);
     result.loop_empty = real'(stat.loop_empty);
     result.window = real'(stat.done_cycle - stat.window_start);
@@ -1576,9 +1577,10 @@ module tb_top;
   function automatic void print_results(string title, result_t rows[$]);
     $display("");
     $display("%s: throughput", title);
-    $display("%-20s %3s %5s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s  %s", "frame", "qp",
-             "mbs", "width", "loop avg", "loop max", "slotwait", "empty", "e2e/mb", "bins/mb",
-             "bins/cyc", "bins/clk", "nalstall", "sestarve", "fd en/mb", "rec en/mb", "bound");
+    $display("%-20s %3s %5s %6s %8s %8s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s  %s", "frame",
+             "qp", "mbs", "width", "loop avg", "loop max", "at mb", "slotwait", "empty", "e2e/mb",
+             "bins/mb", "bins/cyc", "bins/clk", "nalstall", "sestarve", "fd en/mb", "rec en/mb",
+             "bound");
     foreach (rows[i]) begin
       string bound;
       bound = rows[i].entropy_bound ? "entropy" : "pixel";
@@ -1588,12 +1590,12 @@ module tb_top;
         bound = {bound, ", read port (narrow)"};
       end
       $display(
-          "%-20s %3d %5d %6d %8.1f %8.0f %8.0f %8.0f %8.1f %8.1f %8.2f %8.2f %8.0f %8.0f %8.1f %8.1f  %s",
+          "%-20s %3d %5d %6d %8.1f %8.0f %6d %8.0f %8.0f %8.1f %8.1f %8.2f %8.2f %8.0f %8.0f %8.1f %8.1f  %s",
           rows[i].label, rows[i].qp, rows[i].mbs, rows[i].width, rows[i].loop_average,
-          rows[i].loop_max, rows[i].slot_wait, rows[i].loop_empty, rows[i].end_to_end,
-          rows[i].bins_per_mb, rows[i].bins_per_cycle, rows[i].bins_per_clocked,
-          rows[i].output_stall, rows[i].input_starve, rows[i].loop_enabled[0] / rows[i].mbs,
-          rows[i].loop_enabled[1] / rows[i].mbs, bound);
+          rows[i].loop_max, rows[i].loop_max_mb, rows[i].slot_wait, rows[i].loop_empty,
+          rows[i].end_to_end, rows[i].bins_per_mb, rows[i].bins_per_cycle,
+          rows[i].bins_per_clocked, rows[i].output_stall, rows[i].input_starve,
+          rows[i].loop_enabled[0] / rows[i].mbs, rows[i].loop_enabled[1] / rows[i].mbs, bound);
     end
     print_duty(title, rows);
   endfunction

@@ -178,7 +178,8 @@ module tb_top_meter
             open_frame[slot].slot_wait += wait_since_info;
             open_frame[slot].loop_empty += empty_since_info;
             if (interval > open_frame[slot].loop_max) begin
-              open_frame[slot].loop_max = interval;
+              open_frame[slot].loop_max    = interval;
+              open_frame[slot].loop_max_mb = int'(i_info.pos.mb_addr);
             end
           end
           info_count++;
