@@ -585,8 +585,8 @@ Budget                       The figure of a frame's ``budget`` row is at most t
 ============================ ===================================================================
 
 A macroblock's loop time is counted from the later of its transfer into ``alr_fd`` and the
-previous luma record to its own record, as at the top level. The budget rows are measured as
-follows:
+previous luma record to its own record, as at the top level. A row is measured over the
+macroblocks named by ``mbs`` (all by default) as follows:
 
 ============== ==================================================================================
 Row            Measured

@@ -46,6 +46,8 @@ module tb_loop;
     string budget;
     int    limit;
     string run;
+    int    low;
+    int    high;
   } frame_t;
 
   typedef struct {
@@ -279,14 +281,16 @@ module tb_loop;
           frames[frames.size()-1].count = mbs.size() - frames[frames.size()-1].first;
         void'($fscanf(
             fd,
-            "%d %d %d %d %s %s %s",
+            "%d %d %d %d %s %s %s %d %d",
             frame.index,
             frame.width_mbs,
             frame.height_mbs,
             frame.qp,
             frame.name,
             frame.budget,
-            frame.run
+            frame.run,
+            frame.low,
+            frame.high
         ));
         frame.limit = 0;
         for (int k = 0; k < frame.budget.len(); k++) begin
@@ -581,9 +585,13 @@ module tb_loop;
         if (slot_mb[info_slot].size() == 0) begin
           $fatal(1, "info record for slot %0d without a macroblock", info_slot);
         end
-        index = slot_mb[info_slot].pop_front();
-        mb = mbs[index];
+        index          = slot_mb[info_slot].pop_front();
+        mb             = mbs[index];
         info_at[index] = cycle;
+        if (trace_runs)
+          $display(
+              "%0d: record macroblock %0d, accepted in cycle %0d", cycle, index, accept_at[index]
+          );
         loop_time[index] = cycle - (accept_at[index] > last_record ? accept_at[index] : last_record);
         last_record = cycle;
         if (!stalls && opened_at.exists(index)) begin
@@ -936,7 +944,7 @@ module tb_loop;
     measured = 0;
     total    = 0;
     count    = 0;
-    for (int index = frame.first; index < frame.first + frame.count; index++) begin
+    for (int index = frame.first + frame.low; index <= frame.first + frame.high; index++) begin
       mb_t    mb;
       longint value;
       bit     has_next;
