@@ -600,7 +600,8 @@ Row            Measured
 ``next0``      From the commit report of block 3 of the macroblock before an Intra 16x16
                macroblock to the report of its quadrant 1, when an Intra 8x8 macroblock follows
 ``next16``     The same to the report of quadrant 3, when an Intra 16x16 macroblock follows
-``pair``       Loop time of an Intra 16x16 macroblock plus that of the Intra 8x8 macroblock after it
+``pair``       Loop time of an Intra 16x16 macroblock plus that of the Intra 8x8 macroblock after
+               it, leaving out the first macroblock of the group
 ``average``    Average loop time of the frame, rounded up
 ============== ==================================================================================
 

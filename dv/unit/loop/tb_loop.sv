@@ -986,7 +986,9 @@ module tb_loop;
           end
         end
         "pair": begin
-          if ((mb.i16 || mb.reduced) && has_next && !mbs[index+1].i16 && !mbs[index+1].reduced) begin
+          // the first macroblock after an empty loop has a row of its own
+          if ((mb.i16 || mb.reduced) && index != group_first && has_next && !mbs[index+1].i16
+              && !mbs[index+1].reduced) begin
             value = loop_time[index] + loop_time[index+1];
             if (value > measured) measured = value;
           end
