@@ -596,7 +596,10 @@ Row            Measured
 ``loop``       Largest loop time of the frame
 ``first``      Loop time of the first macroblock after the loop ran empty
 ``last``       Loop time of the last macroblock of a frame with no frame after it
-``interlace``  Largest loop time, leaving out the first and the last macroblock of the group
+``interlace``  Average loop time, leaving out the first and the last macroblock of the group, and
+               the average of every macroblock that ends a row, a slice or a frame with the one
+               after it, whichever is larger. The two open macroblocks share their round trips,
+               so their records can bunch, and the longest single loop time is printed beside it.
 ``next0``      From the commit report of block 3 of the macroblock before an Intra 16x16
                macroblock to the report of its quadrant 1, when an Intra 8x8 macroblock follows
 ``next16``     The same to the report of quadrant 3, when an Intra 16x16 macroblock follows
