@@ -499,10 +499,8 @@ next at QP 12 to 37, and the prepare step requires it (``alternate:31``). At QP 
 codes every macroblock of it as Intra 8x8. The alternating target is therefore taken over
 ``mbmix_12`` to ``mbmix_37``. The model sends every macroblock of ``uniform_12`` as I_PCM.
 
-Frames narrower than 256 pixels are coded in the correctness tests only. Their figures are
-printed with their bound: the dependency chain for frames one or two macroblocks wide, in
-which every block of a macroblock waits for the one before it, and the read port for the
-others, whose line bursts are shorter than 16 beats.
+Frames narrower than 256 pixels are coded in the correctness tests only, where their figures
+are printed with their bound.
 
 Targets
 ~~~~~~~
@@ -585,7 +583,8 @@ Budget                       The figure of a frame's ``budget`` row is at most t
 ============================ ===================================================================
 
 A macroblock's loop time is counted from the later of its transfer into ``alr_fd`` and the
-previous luma record to its own record, as at the top level. A row is measured over the
+previous luma record to its own record, as at the top level. The setup of a block is taken as
+its first run less the 5 cycles of a in Fine decision, Budget. A row is measured over the
 macroblocks named by ``mbs`` (all by default) as follows:
 
 ============== ==================================================================================
@@ -593,9 +592,11 @@ Row            Measured
 ============== ==================================================================================
 ``trip``       Largest interval between the first runs of blocks b and b + 1 of one Intra 8x8
                macroblock, in a frame one macroblock wide, where block b + 1 waits only for b
-``loop``       Largest loop time of the frame
-``first``      Loop time of the first macroblock after the loop ran empty
-``last``       Loop time of the last macroblock of a frame with no frame after it
+``alone``      From the setup of block 0 of an Intra 8x8 macroblock to the commit report of its
+               block 3, in a frame one macroblock wide
+``first``      From the setup of block 0 to the record, for the first macroblock after the loop
+               ran empty
+``last``       The same for the last macroblock of the group, which has no partner
 ``interlace``  Average loop time, leaving out the first and the last macroblock of the group, and
                the average of every macroblock that ends a row, a slice or a frame with the one
                after it, whichever is larger. The two open macroblocks share their round trips,
@@ -605,7 +606,6 @@ Row            Measured
 ``next16``     The same to the report of quadrant 3, when an Intra 16x16 macroblock follows
 ``pair``       Loop time of an Intra 16x16 macroblock plus that of the Intra 8x8 macroblock after
                it, leaving out the first macroblock of the group
-``average``    Average loop time of the frame, rounded up
 ============== ==================================================================================
 
 A frame marked ``run=chain`` follows the frame before it without a flush, so the last

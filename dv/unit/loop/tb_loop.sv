@@ -981,12 +981,6 @@ module tb_loop;
             end
           end
         end
-        "loop", "average": begin
-          value = loop_time[index];
-          total += value;
-          count++;
-          if (value > measured) measured = value;
-        end
         "next0", "next16": begin
           // from the commit that let the intra 16x16 macroblock start to the one that lets the next start
           if ((mb.i16 || mb.reduced) && index > frame.first && has_next
@@ -1006,7 +1000,6 @@ module tb_loop;
         default: $fatal(1, "%s: unknown budget row %s", frame.name, frame.budget);
       endcase
     end
-    if (frame.budget == "average") measured = count ? (total + count - 1) / count : 0;
     if (frame.budget == "interlace") begin
       if (count && (total + count - 1) / count > measured) measured = (total + count - 1) / count;
       $display("interlace %s: longest single macroblock %0d cycles", frame.name, longest);
