@@ -138,7 +138,6 @@ module tb_loop;
   int                              infos_seen;
   int                              infos_total;
   int                              reduced_total;
-  int                              written_tag;
   int                              commits_seen;
   int                              releases_seen;
   int                              rows_expected;
@@ -698,7 +697,7 @@ module tb_loop;
     return slot_mb[slot][0];
   endfunction
 
-  // ranks that must enter alr_rec: the first, then each one cheaper than all before it
+  // ranks that may enter alr_rec: the first, then each one cheaper than all before it
   function automatic bit [3:0] expected_runs(int index, int b);
     bit [3:0] runs;
     int       best;
@@ -841,7 +840,6 @@ module tb_loop;
           end
         end
       end
-      if (done_valid && done.written) written_tag <= int'(done.written_tag);
 
       if (cycle - last_progress > WATCHDOG)
         $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG);
@@ -921,7 +919,6 @@ module tb_loop;
     repeat (4) @(negedge clk);
   endtask
 
-  // loop time of a macroblock: from the later of the previous record and its own acceptance
   // setup of block 0, which the port shows SETUP_TO_OFFER cycles later as its first run
   function automatic longint setup_of(int index);
     return offer_at[4*index] - SETUP_TO_OFFER;
