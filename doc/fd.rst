@@ -118,10 +118,13 @@ because it keeps the top-line commits in address order as ``alr_nbr`` requires. 
 Each cycle the next block of each open macroblock is checked. When both are ready, the
 macroblock not picked last goes first, which gives the nominal order k.0, (k-1).2, k.1,
 (k-1).3, (k+1).0, k.2. When only one is ready it is issued. The older macroblock never depends
-on the newer one, so the loop always makes progress. A macroblock whose partner is not loaded
-(the last of a row, slice or frame, a narrow frame, or a next macroblock that ``alr_cd`` has
-not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one simply issue their
-blocks alone.
+on the newer one, so the loop always makes progress. The first macroblock of a row, of a
+slice or of the next frame has no left neighbour A, so its block 0 is ready at once and it
+interlaces with the last macroblock before it like any other pair. Only its block 3 waits for
+that macroblock's block 3, which keeps the top-line commits in address order. A macroblock
+whose partner is not loaded (the last of the queue, a narrow frame, or a next macroblock that
+``alr_cd`` has not yet produced) and an Intra 8x8 macroblock next to an Intra 16x16 one issue
+their blocks alone.
 
 Block slots
 ~~~~~~~~~~~
@@ -303,21 +306,24 @@ Intra 16x16 to the next Intra 16x16       31, 32      30 + 1, quadrant 3 reporte
                                                       4 x 8 = 32 per macroblock
 Intra 16x16 and Intra 8x8 alternating     86 to 118   per pair: 30, then four round trips of the
                                                       Intra 8x8 macroblock alone
-First macroblock after the loop ran empty 66 to 102   from the setup of block 0 to the record: four
+First macroblock after the loop ran empty 65 to 110   from the setup of block 0 to the record: four
                                                       round trips, up to 4 cycles while the next
-                                                      macroblock's block 0 issues its candidates, and
-                                                      at most 10 cycles for the last eight words, the
-                                                      written report and the record
+                                                      macroblock's block 0 issues its candidates, 9
+                                                      cycles for the last eight words, the written
+                                                      report and the record, and up to 8 more while
+                                                      the writer finishes a block of the next
+                                                      macroblock
 Last macroblock of a row, slice or frame  28 to 44    interlaced with the first of the next, which
-                                                      reads nothing of it
-Last macroblock of the queue              66 to 102   as the first after an empty loop
+                                                      reads nothing of it, once that one is loaded
+Last macroblock of the queue              65 to 97    four round trips and 9 cycles for the last
+                                                      eight words, the written report and the record
 ========================================= =========== ===============================================
 
 The fourth candidate's round trip after three restarts is 22 cycles, within the 24 that the
 loop allows, and a + c + r is 18. A frame that alternates the two types averages 43 to 59
 cycles per macroblock, within the 64 of the specification whichever candidates win. Only the
-first macroblock after an empty loop and the last of the queue can exceed 96, by up to 6
-cycles, and only when the fourth candidate wins every one of their blocks. When two blocks
+first macroblock after an empty loop and the last of the queue can exceed 96, by up to 14 and
+1 cycles, and only when later candidates win nearly every one of their blocks. When two blocks
 become ready in the same cycle, the second is set up after the candidate issue of the first,
 up to four cycles later. A port cycle taken by another transfer and a top-line commit that
 waits for ``alr_nbr`` also add to these figures.
@@ -408,11 +414,12 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=fd`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. It gives 166,366 cells and 22,378 square micrometres. The worst setup slack is
-151 ps, on the path from ``i_rec_done_valid`` through the commit scoreboard, the readiness of
-both open macroblocks, the block choice and the reference selection into ``raw_r``. The cost
-pipeline is still the largest part, with 40,522 cells, followed by the block slots and their
-candidate store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
+533 MHz clock. It gives 165,244 cells and 22,122 square micrometres. The worst setup slack is
+115 ps, on the path from ``i_coef_slot_free`` through the open condition to ``o_busy``, and the
+reference selection into ``raw_r`` keeps 260 ps. The first stage of the cost pipeline, which
+takes the prediction straight from the mode selection, keeps 350 ps. The cost pipeline is
+still the largest part, with 38,849 cells, followed by the block slots and their candidate
+store in ``alr_fd`` itself and the third intake entry. Two choices keep the input
 and output ports within the period. The clock enable does not follow the readiness logic. A
 setup becomes possible only with a commit, an open, a freed block slot or a finished Intra
 16x16 macroblock. A commit is passed straight to the readiness logic and counts in its own
@@ -477,7 +484,7 @@ The job has five tasks, all bounded model checks with ``smtbmc bitwuzla``.
 =================== ======= =========================================================================
 Task                Depth   Property
 =================== ======= =========================================================================
-``safety``          36      Every setup reads only committed blocks, with the table above. Every
+``safety``          32      Every setup reads only committed blocks, with the table above. Every
                             decision names the candidate with the lowest cost of the block, the
                             earliest on a tie, after every cost came in, and that candidate is the
                             last run sent for the block
@@ -498,10 +505,11 @@ opened macroblock at most 4 x (42 + 36 + 3) = 324 cycles to finish once it is th
 one.
 That composition is argued from the proven bounds and is not itself proven. An unbounded proof
 of the same properties with ``abc pdr`` did not finish in 20 minutes and is not part of the
-job. ``fd_sched_cover.sby`` reaches, within 40 steps, a fourth candidate winning, a tie won by
-the earlier candidate, block 0 of a second macroblock reading its left neighbour, the
-interlace (block 0 of a macroblock while the one before it is unfinished) and the last
-quadrant of an Intra 16x16 macroblock.
+job. ``fd_sched_cover.sby`` reaches a fourth candidate winning, a tie won by the earlier
+candidate, block 0 of a second macroblock reading its left neighbour, the interlace (block 0 of
+a macroblock while the one before it is unfinished), the same for a macroblock without a left
+neighbour, and the last quadrant of an Intra 16x16 macroblock, all within 17 steps, so the depths of the other tasks go well past each of these
+cases.
 
 Verification
 ------------
