@@ -287,9 +287,8 @@ reset           Reset in mid-traffic after 3,000 cycles, then a reset with write
                 each followed by jobs that must encode correctly
 bus_errors      A read error on one macroblock row, a write error, and an abort with read bursts in
                 flight, each followed by a clean job
-throughput      Nine frames with the queue kept full and the ring never full, a read latency of
-                280 to 300 cycles and no stalls, QP 12 to 51, including ``alternating_22``
-                (256x32), in which every macroblock has the other type than the one before it
+throughput      The throughput frames (see `Throughput frames`_) with the queue kept full and the
+                ring never full, a read latency of 280 to 300 cycles and no stalls
 decision        An abort after 1, 7 and 14 macroblocks of a 16-macroblock frame have left the loop,
                 and a reset after 2, 9 and 15, each while alr_fd is busy and each followed by a
                 frame that must encode correctly
@@ -406,15 +405,24 @@ Measurements
 ------------
 
 Every variant prints a throughput and a duty table for each case and for all cases together.
-The figures come from nets of ``alr_top`` that the meter probes.
+The figures come from nets of ``alr_top`` that the meter probes. The coder figures use only the
+ports of ``alr_cabac``: the regular channel (``i_reg_valid``, ``o_reg_ready`` and the entries),
+the bypass channel (``i_byp_valid``, ``o_byp_ready``), the output towards ``alr_nal``
+(``o_out_valid``, ``i_out_ready``) and ``o_busy``. A cycle of the coder is one in which
+``i_reg_valid``, ``i_byp_valid`` or ``o_busy`` is high, and it belongs to the frame of the last
+``REG_SLICE_START`` entry.
 
 =================== ================================================================================
 Figure              Definition
 =================== ================================================================================
-Loop time           Cycles between consecutive ``luma_info_valid`` pulses (a macroblock leaving the
-                    reconstruction loop), less the slot-wait cycles between them. The first
-                    macroblock of a frame counts only when the frame started before the previous
-                    macroblock left the loop. The table gives the average and the maximum per frame.
+Loop time           Cycles from the later of the previous luma record (``luma_info_valid``) and the
+                    macroblock's own transfer into alr_fd (``fd_mb_valid`` and ``fd_mb_ready``) to
+                    its luma record, less the slot-wait cycles in that interval. Every macroblock
+                    counts, including the first of a frame, the first after the loop ran empty and
+                    the last of a frame. The table gives the average and the maximum per frame,
+                    with the address of the macroblock that took the maximum.
+Loop empty          Cycles in which every macroblock that alr_fd took has left the loop. They are
+                    not part of any loop time.
 Slot wait           Cycles in which the loop holds a macroblock (``fd_mb_valid`` and
                     ``fd_mb_ready`` transfers ahead of ``luma_info_valid`` pulses) and waits for a
                     coefficient slot. That is the case when ``coef_luma_free`` is low for the slot
@@ -427,30 +435,82 @@ Frame window        From the later of the frame's start (``start_valid`` and ``s
                     the previous report (``report_valid``) to its own report
 End-to-end          Frame window divided by the frame's macroblocks
 Bins per macroblock The model's bin count of the frame divided by its macroblocks
-Bins per cycle      Regular, terminate and bypass bins of the frame on the channels, divided by the
-                    cycles in which ``reg_valid`` or ``byp_valid`` was high or alr_cabac was busy
-                    while it coded that frame. Counting the busy cycles can only lower the figure,
+Bins per cycle      Regular, terminate and bypass bins of the frame on the two channels, divided by
+                    the frame's coder cycles. Counting the busy cycles can only lower the figure,
                     so a met target is not overstated.
-NAL stall           Those coder cycles in which ``out_valid`` was high and ``out_ready`` low
-SE starve           The other coder cycles in which neither ``reg_valid`` nor ``byp_valid`` was high
-Bound               ``entropy`` when the coder had bins offered in at least 90% of the frame window,
-                    otherwise ``pixel``. Frames narrower than 256 pixels are also named as bound by
-                    the read port, because their line bursts are shorter than 16 beats.
-Enable duty         Cycles in which the clock-gate enable (``unit_busy``, ``clk_force`` or
-                    ``flush``) of alr_cd, alr_fd, alr_rec or alr_cabac was high in the frame window,
+Bins per clocked    The same bins divided by the cycles in which the clock gate of alr_cabac was
+cycle               enabled while it coded the frame
+NAL stall           Coder cycles in which ``o_out_valid`` was high and ``i_out_ready`` low
+SE starve           The other coder cycles, in which neither ``i_reg_valid`` nor ``i_byp_valid``
+                    was high
+Bound               ``entropy`` when the coder cycles cover at least 90% of the frame window,
+                    otherwise ``pixel``. A frame one or two macroblocks wide is also named as bound
+                    by the dependency chain, because every block of a macroblock reads the one
+                    before it and no macroblock has a partner. Any other frame narrower than 256
+                    pixels is named as bound by the read port, because its line bursts are shorter
+                    than 16 beats.
+Enable duty         Enabled cycles of alr_cd, alr_fd, alr_rec or alr_cabac in the frame window,
                     divided by the frame interval, which is the larger of the window and 64 cycles
                     per macroblock. The duty over the window alone is printed beside it.
+Enabled cycles      Cycles in which any clock gate of the unit is on. Each unit has one clock input,
+                    driven by its gate in ``alr_top`` (enable ``unit_busy``, ``clk_force`` or
+                    ``flush``). A gate inside the unit can pass a clock edge only in a cycle in
+                    which that gate is on, so the meter counts the cycles of the gate in
+                    ``alr_top``. The duty of every gate of ``alr_top`` since the last reset is
+                    printed after each duty table for information. It has no target, and with one
+                    gate per unit no flop weighting applies.
 Enabled per         Enabled cycles of alr_fd and of alr_rec, each counted for the macroblock that
 macroblock          leaves the loop next, summed over the frame and divided by its macroblocks.
                     Unlike the frame window, this keeps the work of a frame with the frame when
                     the loop runs ahead of an entropy-bound frame before it.
 =================== ================================================================================
 
+Throughput frames
+~~~~~~~~~~~~~~~~~
+
+The throughput, loop and duty targets are taken over one fixed list of frames, the
+``throughput`` case of ``top.perf`` and ``top.targets``. Every content below is coded at
+256x32 (16 macroblocks wide, two rows) at each of the QPs 12, 22, 27, 37 and 51, in one slice
+with deblocking disabled, which gives 80 frames and 2,560 macroblocks. The job of content
+``c`` at QP ``q`` is named ``c_q``. The list was set before the figures of the probability-based
+loop were taken. A content is never removed from it or coded at fewer QPs because of a figure,
+and a content added later is coded at all five QPs.
+
+============== ============ ================================================================
+Content        Source       Luma
+============== ============ ================================================================
+``hramp``      NumPy        Horizontal ramp
+``vramp``      NumPy        Vertical ramp
+``diagonal``   NumPy        Diagonal ramp
+``uniform``    NumPy        Uniform noise
+``gaussian``   NumPy        Gaussian noise around 128
+``edges``      NumPy        Random rectangles at five levels on a field of 16
+``checker``    NumPy        Checkerboard of 2-pixel cells at 16 and 235
+``flat0``      NumPy        Flat field at 0
+``flat128``    NumPy        Flat field at 128
+``flat255``    NumPy        Flat field at 255
+``quadrants``  NumPy        Diagonal ramp, noise, checkerboard and flat quadrants
+``mbmix``      NumPy        Flat and striped macroblocks in turn
+``testsrc2``   lavfi
+``smptebars``  lavfi
+``mandelbrot`` lavfi
+``rgbtestsrc`` lavfi
+============== ============ ================================================================
+
+In the model, ``mbmix`` alternates Intra 16x16 and Intra 8x8 from every macroblock to the
+next at QP 12 to 37, and the prepare step requires it (``alternate:31``). At QP 51 the model
+codes every macroblock of it as Intra 8x8. The alternating target is therefore taken over
+``mbmix_12`` to ``mbmix_37``. The model sends every macroblock of ``uniform_12`` as I_PCM.
+
+Frames narrower than 256 pixels are coded in the correctness tests only, where their figures
+are printed with their bound.
+
 Targets
 ~~~~~~~
 
 Every variant prints a verdict for each target over all its frames, and the ``top.targets``
-variant (``+targets``) fails when one is missed.
+variant (``+targets``) fails when one is missed. In ``top.perf`` and ``top.targets`` the frames
+are the throughput frames, every one of them 256 pixels wide.
 
 Each target is taken over all the frames it applies to: the loop time averaged over their
 macroblocks, the bins per cycle as their bins over their coder cycles, and the duty as their
@@ -472,10 +532,10 @@ Enabled cycles per macroblock of alr_fd and   QP 37                   at most 44
 of alr_rec
 ============================================= ======================= ===========================
 
-The loop time of the first macroblock of a frame includes the wait for the frame's first row.
-With READ_OUTSTANDING 2 and up to 300 cycles of read latency, a 1920-pixel row takes over
-10,000 cycles to fetch, so the maximum loop time of the ``top.narrow`` variant reflects the
-read port and not the loop.
+The loop time leaves out the cycles in which the loop is empty, such as the wait for a
+frame's first row, but it keeps the loading of a macroblock that arrives in an empty loop. In
+the ``top.narrow`` variant, with READ_OUTSTANDING 2, the loop runs empty while each row is
+fetched, and the first macroblock of every row counts from its transfer into alr_fd.
 
 Power
 ~~~~~
@@ -488,6 +548,74 @@ Throughout that window the meter asserts that ``unit_busy`` and every clock-gate
 that no gated clock has an edge, and that the outputs of every unit outside alr_regs (the
 handshakes between units, the ring write pointer, the idle and busy flags and the AXI outputs)
 hold their values. With the gated clocks stopped, no register outside alr_regs can change.
+
+Loop schedule test
+------------------
+
+The ``schedule`` variant of the loop unit test (``dv/unit/loop``) runs ``alr_fd`` and
+``alr_rec`` on the frames of ``cases_schedule.txt``, first each group of frames alone from a
+flush without stalls, then all frames in one stream with stalls, a flush and a reset. Its
+checks use only the ports between the two units and the model's traces.
+
+The model traces the fine-decision cost of every candidate (field ``cost[b][r]`` of the
+macroblock trace). To make a chosen rank win, the prepare step reorders the candidates of a
+block in the descriptor: the winner moves to that rank, the candidates before it are sorted
+by falling cost and those after it keep their order. The set of candidates, and with it every
+cost, the decided mode and the reconstruction, stays as the model has it. A block whose lowest
+cost is shared is left alone, because the tie would go to the earlier candidate. A case names
+the rank (``winner``), the macroblocks (``mbs``) and the number of blocks it needs reordered
+(``forced``), and the prepare step fails when fewer can be.
+
+============================ ===================================================================
+Check                        Rule
+============================ ===================================================================
+Runs                         A run of an Intra 8x8 block enters ``alr_rec`` only for candidate 0
+                             and for a candidate whose model cost is lower than that of every
+                             earlier candidate, once each and in rank order. At the commit
+                             report candidate 0 and the winner have entered. A cheaper candidate
+                             between them may be left out when a still cheaper one replaced it
+                             before it could be sent.
+Reads                        A run enters ``alr_rec`` only after the commit reports of the blocks
+                             its prediction reads (own blocks, and the left macroblock's blocks 1
+                             and 3 where A is available).
+Issue order                  In a frame of Intra 8x8 macroblocks at least three wide, block 0 of
+                             every macroblock enters ``alr_rec`` before the commit report of
+                             block 3 of the macroblock before it.
+Budget                       The figure of a frame's ``budget`` row is at most the cycles given
+                             with it, which are those of Fine decision, Budget.
+============================ ===================================================================
+
+A macroblock's loop time is counted from the later of its transfer into ``alr_fd`` and the
+previous luma record to its own record, as at the top level. The setup of a block is taken as
+its first run less the 5 cycles of a in Fine decision, Budget. A row is measured over the
+macroblocks named by ``mbs`` (all by default) as follows:
+
+============== ==================================================================================
+Row            Measured
+============== ==================================================================================
+``trip``       Largest interval between the first runs of blocks b and b + 1 of one Intra 8x8
+               macroblock, in a frame one macroblock wide, where block b + 1 waits only for b
+``alone``      From the setup of block 0 of an Intra 8x8 macroblock to the commit report of its
+               block 3, in a frame one macroblock wide
+``first``      From the setup of block 0 to the record, for the first macroblock after the loop
+               ran empty
+``last``       The same for the last macroblock of the group, which has no partner
+``interlace``  Average loop time, leaving out the first and the last macroblock of the group, and
+               the average of every macroblock that ends a row, a slice or a frame with the one
+               after it, whichever is larger. The two open macroblocks share their round trips,
+               so their records can bunch, and the longest single loop time is printed beside it.
+``next0``      From the commit report of block 3 of the macroblock before an Intra 16x16
+               macroblock to the report of its quadrant 1, when an Intra 8x8 macroblock follows
+``next16``     The same to the report of quadrant 3, when an Intra 16x16 macroblock follows
+``pair``       Loop time of an Intra 16x16 macroblock plus that of the Intra 8x8 macroblock after
+               it, leaving out the first macroblock of the group
+============== ==================================================================================
+
+A frame marked ``run=chain`` follows the frame before it without a flush, so the last
+macroblock of the first can pair with the first of the next. The flush and the reset of the
+stream pass are placed after a run of a later candidate was taken, within 8 cycles
+(``+flush_at`` and ``+reset_at`` name the frame and macroblock). With ``+trace_runs`` the test
+prints every run, decision and commit report with its cycle and macroblock.
 
 Cover points
 ------------
@@ -618,12 +746,32 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.perf``
      - Throughput table with slot wait, end-to-end and bound
    * - Review 5: alternating types and the fourth candidate winning
-     - ``top.perf`` (``alternating_22``), ``top.loop`` (mixed), ``top.basic`` (single, job
-       ``fourth``)
-     - Loop time of those frames
+     - ``top.perf`` (``mbmix_12`` to ``mbmix_37``), ``top.loop`` (mixed), ``top.basic``
+       (single, job ``fourth``), ``loop.schedule``
+     - Loop time of those frames, budget rows of the loop test
    * - Review 6: slot waits on textured content at QP 22
-     - ``top.perf`` (``textured_22``)
+     - ``top.perf`` (``testsrc2_22``, ``gaussian_22``, ``checker_22``)
      - Slot-wait column
+   * - Review 18: round trip of a block with each winning rank, an unpaired Intra 8x8
+       macroblock with the fourth candidate winning every block, alternating types
+     - ``loop.schedule``, ``top.targets``
+     - Budget rows of the loop test against the figures of Fine decision, Budget, and the loop
+       targets
+   * - Probability-based reconstruction: candidate 0 and every later candidate that is cheaper
+       than all before it enter alr_rec, and no other, with a flush and a reset while a later
+       candidate is in flight
+     - ``loop.schedule``
+     - Run monitor against the model's costs, stream pass with stalls
+   * - Review 19: k.0 issued before (k-1).3 commits on a frame of Intra 8x8 macroblocks
+     - ``loop.schedule``
+     - Block 0 of every macroblock enters alr_rec before the commit report of block 3 of the
+       macroblock before it
+   * - Review 21: duty of a unit counts the cycles in which any of its gates is on
+     - ``top.targets``, ``top.perf``
+     - Duty table and gate duty line
+   * - Review 22: named throughput frames
+     - ``top.perf``, ``top.targets`` (throughput)
+     - Throughput and duty tables over the list of Throughput frames
    * - Review 7: four-bin coder timing
      - ``make synth SYN_UNIT=cabac``
      - Worst slack at the slow corner
