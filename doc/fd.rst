@@ -150,13 +150,15 @@ S+9+i       Cost of candidate i. A restart on candidate i is loaded onto the por
 S+10+i      Restart on candidate i offered to ``alr_rec``
 =========== =====================================================================================
 
-Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is always sent. A cost
+Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is sent unless a
+cheaper candidate replaces it while it waits for the port (see below). A cost
 replaces the slot's best only when it is strictly lower, so a tie keeps the earlier candidate,
 and a later candidate that replaces the best is sent as a restart in the cycle of its cost.
 The runs of a block therefore arrive in increasing rank, each cheaper than every candidate
 before it. A run that cannot be loaded at once waits in the slot and is sent later from the
 stored prediction. If a cheaper candidate arrives before it leaves, it is replaced and never
-sent. With the last cost the block is decided: its mode, ``prev_intra8x8_pred_mode_flag`` and
+sent, because its result could never commit. Every block therefore sends its winner, and the
+first run of a block is candidate 0 or a candidate cheaper than candidate 0. With the last cost the block is decided: its mode, ``prev_intra8x8_pred_mode_flag`` and
 ``rem_intra8x8_pred_mode`` go to the record, and a decision (``REC_COMMIT``) naming the best
 rank is sent once the run of that rank has been loaded. When the last cost restarts nothing
 and the port is free, the decision is loaded in the cycle of that cost. The decision always

@@ -817,9 +817,9 @@ module tb_loop;
               end
             end
             wins[rank] <= wins[rank] + 1;
-            if (probability && (!runs_seen[key][0] || !runs_seen[key][rank])) begin
+            if (probability && !runs_seen[key][rank]) begin
               schedule_error($sformatf(
-                             "%s: costs %s, committed after the runs %b, which lack candidate 0 or the winner %0d",
+                             "%s: costs %s, committed after the runs %b, which lack the winner %0d",
                              block_name(
                                  index, int'(done.blk)
                              ),
