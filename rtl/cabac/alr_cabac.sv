@@ -120,8 +120,6 @@ module alr_cabac
   logic                                         settle;
   logic                                         blocked;
   logic                                         commit;
-  logic                                         mb_start;
-  logic                                         hpc_quiet;
   logic                                         reinit;
   logic        [                     PIX_W-1:0] token_pcm;
   logic                                         token_pcm_last;
@@ -190,10 +188,8 @@ module alr_cabac
       .o_reg_pop       (reg_pop),
       .i_reg_count     (reg_head_count),
       .i_reg_entries   (reg_head_entries),
-      .i_hpc_idle      (hpc_quiet),
       .o_token_pcm     (token_pcm),
       .o_token_pcm_last(token_pcm_last),
-      .o_mb_start      (mb_start),
       .o_bin_valid     (bin_valid),
       .i_bin_ready     (bin_ready),
       .o_bin_count     (bin_count),
@@ -220,8 +216,6 @@ module alr_cabac
       .i_init_valid(token_valid && token_ready && (token_kind == SEG_START)),
       .o_init_ready(init_ready),
       .i_init_qp   (token_slice.slice_qp),
-      .o_quiet     (hpc_quiet),
-      .i_mb_start  (mb_start),
       .i_restore   (restore),
       .i_reinit    (reinit),
       .i_valid     (bin_valid),

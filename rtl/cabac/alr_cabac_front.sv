@@ -12,8 +12,6 @@ module alr_cabac_front
     input  logic       [REG_LANE_CNT_W-1:0] i_reg_count,
     input  reg_entry_t [     REG_LANES-1:0] i_reg_entries,
 
-    input logic i_hpc_idle,
-
     output logic                          o_bin_valid,
     input  logic                          i_bin_ready,
     output logic     [REG_LANE_CNT_W-1:0] o_bin_count,
@@ -26,7 +24,6 @@ module alr_cabac_front
     output logic        [PIX_W-1:0] o_token_pcm,
     output logic                    o_token_pcm_last,
 
-    output logic o_mb_start,
     output logic o_busy
 );
 
@@ -37,7 +34,6 @@ module alr_cabac_front
   logic                            bin_valid_r;
   logic       [REG_LANE_CNT_W-1:0] bin_count_r;
   hpc_bin_t   [         GROUP-1:0] bins_r;
-  logic                            boundary_r;
 
   reg_entry_t [     REG_LANES-1:0] lanes;
   logic       [     REG_LANES-1:0] lane_bin;
@@ -82,10 +78,7 @@ module alr_cabac_front
 
   // a token leaves only once the bins before it have gone into the range coder
   assign head_token = i_reg_valid && !lane_bin[0];
-  // The first bins of a macroblock wait until stages 1 and 2 hold no bin, so that the contexts
-  // and range can be saved exactly as they are at the macroblock start.
-  assign load       = i_reg_valid && lane_bin[0] && (!bin_valid_r || i_bin_ready)
-      && (!boundary_r || (!bin_valid_r && i_hpc_idle));
+  assign load       = i_reg_valid && lane_bin[0] && (!bin_valid_r || i_bin_ready);
   assign take_token = head_token && !bin_valid_r && i_token_ready;
 
   always_comb begin
@@ -104,12 +97,10 @@ module alr_cabac_front
     if (!i_rst_n || i_flush) begin
       index_r     <= '0;
       bin_valid_r <= 1'b0;
-      boundary_r  <= 1'b1;
     end else begin
       index_r <= index_nxt;
       if (load) begin
         bin_valid_r <= 1'b1;
-        boundary_r  <= lanes[run-1'b1].mb_end;
       end else if (i_bin_ready) begin
         bin_valid_r <= 1'b0;
       end
@@ -130,7 +121,6 @@ module alr_cabac_front
   assign o_token_slice    = lanes[0].slice;
   assign o_token_pcm      = lanes[0].pcm;
   assign o_token_pcm_last = lanes[0].bin;
-  assign o_mb_start       = load && boundary_r;
 
   always_comb begin
     unique case (lanes[0].kind)

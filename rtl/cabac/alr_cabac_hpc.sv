@@ -14,10 +14,8 @@ module alr_cabac_hpc
     output logic            o_init_ready,
     input  logic [QP_W-1:0] i_init_qp,
 
-    output logic o_quiet,
-    input  logic i_mb_start,
-    input  logic i_restore,
-    input  logic i_reinit,
+    input logic i_restore,
+    input logic i_reinit,
 
     input  logic                          i_valid,
     output logic                          o_ready,
@@ -34,7 +32,8 @@ module alr_cabac_hpc
   logic                              init_busy;
   logic                              window_idle;
   logic                              range_idle;
-  logic                              group_idle;
+  logic                              snap;
+  logic                              group_first;
 
   logic       [GROUP-1:0][CTX_W-1:0] read_ctx;
   hpc_ctx_t   [GROUP-1:0]            read_state;
@@ -59,7 +58,7 @@ module alr_cabac_hpc
       .i_flush      (i_flush),
       .i_start      (start),
       .i_slice_qp   (i_init_qp),
-      .i_snap       (i_mb_start),
+      .i_snap       (snap),
       .i_restore    (i_restore),
       .o_init_busy  (init_busy),
       .i_read_ctx   (read_ctx),
@@ -86,6 +85,8 @@ module alr_cabac_hpc
       .o_group_valid(group_valid),
       .i_group_ready(group_ready),
       .o_group      (group),
+      .o_group_first(group_first),
+      .o_snap       (snap),
       .o_idle       (window_idle)
   );
 
@@ -94,7 +95,7 @@ module alr_cabac_hpc
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
       .i_start      (start || i_reinit),
-      .i_snap       (i_mb_start),
+      .i_snap       (group_first),
       .i_restore    (i_restore),
       .i_group_valid(group_valid),
       .o_group_ready(group_ready),
@@ -103,12 +104,8 @@ module alr_cabac_hpc
       .i_ready      (i_ready),
       .o_count      (o_count),
       .o_results    (o_results),
-      .o_idle       (range_idle),
-      .o_group_idle (group_idle)
+      .o_idle       (range_idle)
   );
-
-  // no bin left before stage 2 and none in its group register, so contexts and range are final
-  assign o_quiet = window_idle && group_idle && !init_busy;
 
 `ifndef SYNTHESIS
   // a terminate bin of value 1 ends the slice, and the next bin follows a slice start

@@ -157,8 +157,8 @@ module alr_cabac_hpc_ctx
 
   a_snap_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_snap |-> !o_init_busy && !(|i_write_valid) && !i_restore)
-  else $error("context snapshot while contexts change");
+    i_snap |-> !o_init_busy && !i_restore)
+  else $error("context snapshot during initialization or restore");
 
   a_no_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> !o_init_busy)

@@ -6,6 +6,7 @@ module alr_cabac_hpc_range
     input logic i_rst_n,
     input logic i_flush,
     input logic i_start,
+    // the offered group starts a macroblock, so the range in front of it is saved
     input logic i_snap,
     input logic i_restore,
 
@@ -18,8 +19,7 @@ module alr_cabac_hpc_range
     output logic        [REG_LANE_CNT_W-1:0] o_count,
     output hpc_result_t [         GROUP-1:0] o_results,
 
-    output logic o_idle,
-    output logic o_group_idle
+    output logic o_idle
 );
 
   typedef struct packed {
@@ -29,6 +29,7 @@ module alr_cabac_hpc_range
 
   logic                                        group_valid_r;
   hpc_group_t                                  group_r;
+  logic                                        group_first_r;
   logic                                        advance;
   logic                                        move;
 
@@ -82,7 +83,8 @@ module alr_cabac_hpc_range
 
   always_ff @(posedge i_clk) begin
     if (i_group_valid && o_group_ready) begin
-      group_r <= i_group;
+      group_r       <= i_group;
+      group_first_r <= i_snap;
     end
   end
 
@@ -135,11 +137,11 @@ module alr_cabac_hpc_range
     end
   end
 
-  // range at the start of the macroblock that can still be aborted
+  // range in front of the first group of the newest macroblock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       range_snap_r <= IRANGE_INIT[7:0];
-    end else if (i_snap) begin
+    end else if (move && group_first_r) begin
       range_snap_r <= range_r;
     end
   end
@@ -172,11 +174,10 @@ module alr_cabac_hpc_range
     end
   end
 
-  assign o_valid      = out_valid_r;
-  assign o_count      = out_count_r;
-  assign o_results    = results_r;
-  assign o_idle       = !group_valid_r && !out_valid_r;
-  assign o_group_idle = !group_valid_r;
+  assign o_valid   = out_valid_r;
+  assign o_count   = out_count_r;
+  assign o_results = results_r;
+  assign o_idle    = !group_valid_r && !out_valid_r;
 
 `ifndef SYNTHESIS
   // the stored range holds bits 7:0, so 8'hff would be 511

@@ -22,6 +22,8 @@ module alr_cabac_hpc_window
     output logic       o_group_valid,
     input  logic       i_group_ready,
     output hpc_group_t o_group,
+    output logic       o_group_first,
+    output logic       o_snap,
 
     output logic o_idle
 );
@@ -38,10 +40,14 @@ module alr_cabac_hpc_window
   entry_t   [  WINDOW-1:0]                          entry_r;
   logic     [WINDOW_W-1:0]                          fill_r;
   logic     [   GROUP-1:0][   GROUP-1:0]            head_same_r;
+  logic                                             first_r;
 
   logic                                             accept;
   logic     [WINDOW_W-1:0]                          in_count;
   logic     [   GROUP-1:0]                          head_valid;
+  logic     [   GROUP-1:0]                          head_open;
+  logic     [WINDOW_W-1:0]                          open_count;
+  logic                                             group_end;
   logic     [   GROUP-1:0]                          head_regular;
   logic                                             fire;
 
@@ -76,6 +82,21 @@ module alr_cabac_hpc_window
     assign head_regular[lane] = entry_r[lane].bin.coding.kind == KIND_REGULAR;
   end
 
+  // a group never reaches past the bin that ends a macroblock, so that the contexts and the
+  // range can be saved between two groups
+  always_comb begin
+    open_count = '0;
+    for (int lane = 0; lane < GROUP; lane++) begin
+      head_open[lane] = head_valid[lane];
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        head_open[lane] &= !entry_r[earlier].bin.tag.mb_end;
+      end
+      if (head_open[lane]) begin
+        open_count = WINDOW_W'(lane + 1);
+      end
+    end
+  end
+
   assign fire = head_valid[0] && i_group_ready;
 
   // state seen by each head bin, its own entry or the latest earlier bin of its context
@@ -94,7 +115,7 @@ module alr_cabac_hpc_window
     end
   end
 
-  assign take_four = head_valid[3] && (|lps);
+  assign take_four = head_open[3] && (|lps);
 
   // group towards the range stage
   always_comb begin
@@ -110,28 +131,43 @@ module alr_cabac_hpc_window
     // the lps-only unit sits on the first lps, or on lane 3 when lanes 0 to 2 are all mps
     o_group.path = 4'b1000;
     for (int lane = GROUP - 2; lane >= 0; lane--) begin
-      if (lps[lane] && head_valid[lane]) begin
+      if (lps[lane] && head_open[lane]) begin
         o_group.path       = '0;
         o_group.path[lane] = 1'b1;
       end
     end
 
     o_group.last = '0;
-    if (head_valid[3]) begin
+    if (head_open[3]) begin
       o_group.last[3] = take_four;
       o_group.last[2] = !take_four;
     end else begin
       for (int lane = 0; lane < GROUP - 1; lane++) begin
-        o_group.last[lane] = head_valid[lane] && !head_valid[lane+1];
+        o_group.last[lane] = head_open[lane] && !head_open[lane+1];
       end
     end
   end
 
   assign o_group_valid = head_valid[0];
+  assign o_group_first = first_r;
+
+  // The contexts of a macroblock's first group are saved as it is taken, before its updates
+  // are written, which is the state at the macroblock start.
+  assign o_snap = fire && first_r;
+  assign group_end = (|(head_open[2:0] & {entry_r[2].bin.tag.mb_end, entry_r[1].bin.tag.mb_end,
+      entry_r[0].bin.tag.mb_end})) || (take_four && entry_r[3].bin.tag.mb_end);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      first_r <= 1'b1;
+    end else if (fire) begin
+      first_r <= group_end;
+    end
+  end
 
   // context write-back, a later lane overrides an earlier one of the same context
   for (genvar lane = 0; lane < GROUP; lane++) begin : g_write
-    assign taken[lane]         = fire && head_valid[lane] && ((lane < GROUP - 1) || take_four);
+    assign taken[lane]         = fire && head_open[lane] && ((lane < GROUP - 1) || take_four);
     assign o_write_valid[lane] = taken[lane] && head_regular[lane];
     assign o_write_ctx[lane]   = entry_r[lane].bin.coding.ctx;
     assign o_write_state[lane] = after[lane];
@@ -142,10 +178,10 @@ module alr_cabac_hpc_window
     always_comb begin
       if (!fire) begin
         taken_count[option] = '0;
-      end else if (head_valid[3]) begin
+      end else if (head_open[3]) begin
         taken_count[option] = WINDOW_W'(GROUP - 1 + option);
       end else begin
-        taken_count[option] = fill_r;
+        taken_count[option] = open_count;
       end
       fill_next[option] = fill_r - taken_count[option] + in_count;
 
@@ -153,7 +189,7 @@ module alr_cabac_hpc_window
       for (int position = 0; position < WINDOW; position++) begin
         entry_forward[option][position] = entry_r[position].ctx;
         for (int lane = 0; lane < GROUP - 1 + option; lane++) begin
-          if (fire && head_valid[lane] && same_context(
+          if (fire && head_open[lane] && same_context(
                   entry_r[lane].bin.coding, entry_r[position].bin.coding
               )) begin
             entry_forward[option][position] = after[lane];
@@ -163,7 +199,7 @@ module alr_cabac_hpc_window
       for (int input_lane = 0; input_lane < GROUP; input_lane++) begin
         lane_forward[option][input_lane] = i_read_state[input_lane];
         for (int lane = 0; lane < GROUP - 1 + option; lane++) begin
-          if (fire && head_valid[lane] && same_context(
+          if (fire && head_open[lane] && same_context(
                   entry_r[lane].bin.coding, i_bins[input_lane].coding
               )) begin
             lane_forward[option][input_lane] = after[lane];

@@ -58,7 +58,6 @@ module fv_cabac_hpc_contexts
       .i_init_valid(1'b0),
       .o_init_ready(init_ready),
       .i_init_qp   ('0),
-      .i_mb_start  (1'b0),
       .i_restore   (1'b0),
       .i_reinit    (1'b0),
       .i_valid     (i_valid),

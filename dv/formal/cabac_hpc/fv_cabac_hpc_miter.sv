@@ -65,7 +65,6 @@ module fv_cabac_hpc_miter
       .i_init_valid(i_init_valid),
       .o_init_ready(init_ready),
       .i_init_qp   (i_init_qp),
-      .i_mb_start  (1'b0),
       .i_restore   (1'b0),
       .i_reinit    (1'b0),
       .i_valid     (i_valid),

@@ -754,7 +754,6 @@ module tb_cabac;
   longint stalled_cycles = 0;
   longint starved_cycles = 0;
   longint bins_coded = 0;
-  longint boundary_cycles = 0;
 
   task automatic count_coding();
     forever begin
@@ -764,10 +763,6 @@ module tb_cabac;
         if (!idle || reg_valid || byp_valid) active_cycles++;
         if (out_valid && !out_ready) stalled_cycles++;
         if (u_dut.coded_valid && !u_dut.u_merge.progress) starved_cycles++;
-        if (u_dut.u_front.boundary_r && u_dut.u_front.i_reg_valid && u_dut.u_front.lane_bin[0]
-            && !u_dut.u_front.load && !(u_dut.u_front.bin_valid_r && !u_dut.u_front.i_bin_ready)) begin
-          boundary_cycles++;
-        end
         if (u_dut.seg_valid && (u_dut.seg.kind == alr_cabac_pkg::SEG_BINS)) begin
           bins_coded += longint'(u_dut.seg.bin_total);
         end
@@ -816,8 +811,6 @@ module tb_cabac;
            ));
     end
     $display("%0d macroblocks aborted and sent again as I_PCM", aborts_checked);
-    $display("%0d cycles in which the first bins of a macroblock waited for empty stages 1 and 2",
-             boundary_cycles);
     $display("%0d regular entries and %0d bypass bins sent, %0d cycles, %0d busy, %0d issuing",
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
     $display("%0d bypass bins checked in order at the merge, %0d macroblock marks checked",

@@ -109,8 +109,6 @@ module tb_cabac_hpc;
       .i_init_valid(init_valid),
       .o_init_ready(init_ready),
       .i_init_qp   (init_qp),
-      .o_quiet     (),
-      .i_mb_start  (1'b0),
       .i_restore   (1'b0),
       .i_reinit    (1'b0),
       .i_valid     (in_valid),
