@@ -615,15 +615,17 @@ Count    Definition
          PutBit, outstanding bits included and the dropped first bit excluded (the two bits
          that a flush writes after its PutBit are not counted)
 ``W(k)`` ``2 R + B``, with ``R`` its regular and terminate bins and ``B`` its bypass bins
+``P(k)`` ``bitsOutstanding`` in front of its ``mb_type``
 ======== =====================================================================================
 
-================== ======
-Limit              Value
-================== ======
-``MB_LIMIT_BITS``  3200
-``MB_FINAL_LIMIT`` 16000
-``MB_LIMIT_SAFE``  1600
-================== ======
+================== ====== ===============================================================
+Limit              Value  Use
+================== ====== ===============================================================
+``MB_LIMIT_BITS``  3200   Conversion on ``N(k)``
+``MB_FINAL_LIMIT`` 16000  Conversion on ``F(k)``, ``MB_LIMIT_BITS + MB_RUN_SAFE``
+``MB_LIMIT_SAFE``  1600   Largest ``W(k)`` of a macroblock whose verdict is not awaited
+``MB_RUN_SAFE``    12800  Largest ``P(k)`` of a macroblock whose verdict is not awaited
+================== ====== ===============================================================
 
 Conversion
 ~~~~~~~~~~
@@ -684,7 +686,13 @@ take the bits and counts of the macroblock as it is sent.
 Safe weight
 ~~~~~~~~~~~
 
-A macroblock with ``W(k) <= MB_LIMIT_SAFE`` is never converted, because::
+The syntax unit sends the next macroblock before the verdict on macroblock ``k`` only when
+``W(k) <= MB_LIMIT_SAFE`` and ``P(k) <= MB_RUN_SAFE``. Such a macroblock is never converted, so
+an abort never drops a macroblock that was already sent after it. Every bit that becomes final
+while ``k`` is coded was outstanding in front of it or is one of its own, so
+``F(k) <= P(k) + N(k)``, and ``N(k)`` is bounded by its weight as follows.
+
+A macroblock with ``W(k) <= MB_LIMIT_SAFE`` never passes ``MB_LIMIT_BITS``, because::
 
    N(k) <= 2 R + B + S * C + K
 
@@ -706,5 +714,14 @@ bits, so ``N(k) <= W(k) + 1344``. ``make bound`` proves this from the coder's ta
 * ``C`` is the largest number of distinct regular contexts one macroblock can use: 153 for
   Intra 16x16 and 108 for Intra 8x8, counted from the binarizations above.
 
-The same run checks that ``MB_LIMIT_SAFE + S * C + K`` is at most ``MB_LIMIT_BITS`` and fails
-otherwise.
+The same run checks that ``MB_LIMIT_SAFE + S * C + K`` is at most ``MB_LIMIT_BITS`` and that
+``MB_RUN_SAFE + MB_LIMIT_SAFE + S * C + K`` is at most ``MB_FINAL_LIMIT``, and fails otherwise.
+A macroblock within both safe limits thus has ``N(k) <= 2944`` and ``F(k) <= 15744``.
+
+The coder holds the output of a macroblock until its verdict. A committed macroblock has
+``F(k) <= MB_FINAL_LIMIT``, and the descriptor that passes the limit in an aborted one is
+dropped, so the hold must take ``MB_LIMIT_BITS`` of the macroblock's own bits plus the
+``MB_RUN_SAFE`` bits of the longest run that can become final in a macroblock that is not
+awaited, which is ``MB_FINAL_LIMIT``. The flush of an I_PCM macroblock releases whatever run is
+in front of it, which has no bound, and that macroblock is never converted, so its output is
+not held.

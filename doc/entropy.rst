@@ -51,9 +51,7 @@ Each channel has its own FIFO of whole transfers, so ``alr_se`` can burst while 
 works. The regular FIFO holds 8 groups of up to 4 entries and the bypass FIFO 8 groups of up
 to 8 bins. ``alr_cabac_front`` takes the entries of the head group from its current index up
 to the next slice token, at most 4, and offers them to stage 1 from a register. A run also
-ends after the bin that closes a macroblock (``mb_end``), and the first run of the next
-macroblock is offered only once the range coder is empty, so that no stage 1 group mixes two
-macroblocks and the contexts and range can be saved exactly at the macroblock start. A slice
+ends after the bin that closes a macroblock (``mb_end``). A slice
 start, slice end or ``REG_PCM`` entry is passed on as a token only once the bins before it have
 left stage 2, so it enters the FIFO towards stage 3 in bin order. A slice start also starts the
 context initialization.
@@ -74,6 +72,15 @@ group takes all of them. The updated states of the bins taken are written to the
 memory and forwarded into the entries that stay and into input lanes arriving in the same
 cycle. The next window is built for three and for four bins taken, and the choice between the
 two is the last gate before the flops.
+
+A group never reaches past a bin with ``mb_end``, so every group belongs to one macroblock and
+the last group of a macroblock may be short. The bins of the next macroblock enter the window
+behind it without waiting. As the first group of a macroblock is taken, the whole context
+memory is copied into a snapshot register before the group's updates are written, which is the
+context state at the macroblock start. Stage 2 likewise saves its range register in the cycle
+in which that group is coded. The snapshots are taken at every macroblock start and are read
+only by an abort, which can only follow a macroblock whose verdict ``alr_se`` awaits, so no
+later macroblock has started when it comes.
 
 For each bin of the group stage 1 looks up the four rLPS values of its state, one per quarter
 of the range, together with each value shifted left until bit 8 is set and the size of that
@@ -135,10 +142,9 @@ Port               Dir Width                   Meaning
 ``i_init_valid``   in  1                       Slice start
 ``o_init_ready``   out 1                       Equal to ``o_idle``
 ``i_init_qp``      in  ``QP_W``                SliceQP
-``i_mb_start``     in  1                       Saves the contexts and the range, only while
-                                               idle
 ``i_restore``      in  1                       Drops every bin in the core and returns the
-                                               contexts and the range to the saved values
+                                               contexts and the range to their values at the
+                                               start of the newest macroblock
 ``i_reinit``       in  1                       Sets the range to 510 after I_PCM samples,
                                                contexts kept
 ``i_valid``        in  1                       Bins offered
@@ -379,7 +385,7 @@ An abort is carried out in three steps:
    the last commit (or at the slice start).
 2. In the next cycle both input FIFOs, the front, stages 1 and 2, the result FIFO, the merge and
    the low pipeline are emptied, the contexts and the range return to the values saved when the
-   macroblock's first run was offered, and low returns to its value after the last committed
+   macroblock's first group was coded, and low returns to its value after the last committed
    segment. A group taken in the verdict cycle is dropped with the rest.
 3. The packer finishes the descriptors already in the descriptor FIFO, whose data of the aborted
    macroblock goes to the hold. Once the FIFO is empty, the packer is between descriptors and the
@@ -407,9 +413,15 @@ writing, so the packer never waits for held data. The RAM is two banks of ``alr_
 entry address, so a read and a write meet on one bank only when their parities agree, and the
 write then waits one cycle. An abort moves the write address back to the commit address. A mark
 is made only after its macroblock has been committed, and slice items lie between macroblocks,
-so neither ever belongs to an aborted macroblock. The 2,048 words hold at least 2,048 bytes,
-more than the ``MB_FINAL_LIMIT / 8 + 16`` bytes an aborted macroblock can leave behind, so the
-hold never stops the packer before a limit is passed.
+so neither ever belongs to an aborted macroblock. The 2,048 words hold at least 2,048 bytes.
+A macroblock without a verdict leaves at most ``MB_FINAL_LIMIT`` bits in the hold
+(``MB_LIMIT_BITS`` of its own and the ``MB_RUN_SAFE`` of the longest run that can become final
+in it, Encoding rules, Safe weight), which with the packer's leftover bits and the item in
+the register is less than ``MB_FINAL_LIMIT / 8 + 16`` bytes, so the hold never stops the
+packer before a limit is passed. The I_PCM form that follows an abort is committed towards the
+hold in the cycle after the held data is dropped, and its own commit verdict is not passed to
+the hold. Its flush releases the outstanding run in front of it, which has no bound, and that
+output must never wait for a verdict in the hold.
 
 An I_PCM macroblock arrives as its ``mb_type`` bin, a terminate bin of value 1 with ``mb_end``
 clear, 384 ``REG_PCM`` entries and the ``end_of_slice_flag`` terminate bin. The terminate bin is
@@ -424,11 +436,34 @@ flush leaves no bit that a carry can reach, so the mark of an I_PCM macroblock h
 bits other than those of its ``end_of_slice_flag``, and the bytes in front of the samples are
 final.
 
-Note that ``alr_cabac`` relies on the scheduling rule of ``alr_se``: the bins of the next
-macroblock must not arrive before the verdict of a macroblock that can still be aborted, because
-the restore drops everything upstream of the emit stage. A macroblock whose weight ``2R + B`` is
-at most ``MB_LIMIT_SAFE`` can pass ``F(k)`` only when an outstanding run of more than 16,000 bits
-from earlier macroblocks becomes final in it, which the coder does not guard against.
+The restore drops everything upstream of the emit stage, so the bins of the next macroblock
+must not arrive before the verdict of a macroblock that can still be aborted. ``alr_se`` awaits
+the verdict of every macroblock above ``MB_LIMIT_SAFE`` and of every macroblock that ends
+while ``o_run_long`` is high, and marks the last entry of such a macroblock with ``waited``.
+``o_run_long`` is registered from the emit stage's outstanding run and is high while that run
+is at least ``RUN_LONG`` (8,192). The outstanding run in front of a macroblock can exceed the
+run at the emit stage by the renormalizations of the bins still between the generator of
+``alr_se`` and the emit stage, plus those of the two cycles by which the flag lags:
+
+======================================= ======================== ===========
+Bins in front of the emit stage         Where                    Shifts
+======================================= ======================== ===========
+100 regular and terminate bins, at most ``alr_se`` queue and         700
+7 shifts each                           transfer, input FIFO,
+                                        front, stages 1 and 2,
+                                        result FIFO
+216 bypass bins, 1 shift each           ``alr_se`` queue and     216
+                                        transfer, input FIFO,
+                                        merge buffer
+7 segments, at most 35 shifts each      Low pipeline             245
+2 segments                              Flag register and lag    70
+======================================= ======================== ===========
+
+The run in front of a macroblock that is not awaited is therefore at most 8,191 + 1,231, below
+``MB_RUN_SAFE`` (12,800), so such a macroblock is never aborted. The terminate bin of a flush
+ends the run, so its 9 shifts never add to it. An assertion checks that every abort verdict
+belongs to a macroblock whose end has not yet passed the front or whose last entry carries
+``waited``.
 
 Abort, idle and clock enable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -446,11 +481,11 @@ clocked.
 
 Stage 3 (the merge, the low update, the emit stage and the packer) is not clocked for its own
 work while both input FIFOs, the front, stages 1 and 2 and the result FIFO are empty, except
-that the segment holding the end of a macroblock whose weight ``2R + B`` is above
-``MB_LIMIT_SAFE`` keeps the clock until it has passed the emit stage, because ``alr_se`` waits
-for the verdict of such a macroblock before it sends more. The weight is summed as the bins
-leave the front (2 for each regular or terminate bin plus its ``bypass_count``), and one flag
-per macroblock waits in a 32-entry queue until the macroblock's last segment leaves the merge. The descriptors of a macroblock then wait
+that the segment holding the end of a macroblock whose last entry carries ``waited`` keeps
+the clock until it has passed the emit stage, because ``alr_se`` waits for the verdict of such a
+macroblock before it sends more. The flag is taken as the macroblock's last bin leaves the
+front, and one flag per macroblock waits in a 32-entry queue until the macroblock's last
+segment leaves the merge. The descriptors of a macroblock then wait
 in the descriptor FIFO until the bins of the next macroblock arrive, and move on in the cycles
 that are clocked for those bins. Without the hold, every macroblock of a
 frame bound by the pixel pipeline would keep the clock after its last range result until its
@@ -600,8 +635,10 @@ passes its limit is written to the trace twice: first as sent, marked as an atte
 I_PCM form with random samples, which is what the expected stream holds. The testbench behaves
 as ``alr_se``: it sends an attempt until its abort verdict arrives, withdrawing a group it still
 offers and skipping the rest of the attempt on both channels, and then sends the I_PCM form. After
-an attempt and after every macroblock whose weight ``2R + B`` is above ``MB_LIMIT_SAFE`` both
-drivers wait for that macroblock's verdict. The testbench checks that each attempt gets an abort
+an attempt and after every macroblock whose weight ``2R + B`` is above ``MB_LIMIT_SAFE`` or
+whose ``P(k)`` is above ``MB_RUN_SAFE`` both drivers wait for that macroblock's verdict, and its
+last entry carries ``waited``. For a macroblock of the second kind ``o_run_long`` must be high
+once its last entry has been taken. The testbench checks that each attempt gets an abort
 verdict and every other waited-for macroblock a commit verdict, and counts the aborts. Slices 0,
 1, 2 and 3 of every five carry a macroblock forced above the limit in first, last and middle
 position and in a slice of one macroblock, and the random macroblocks of up to 600 bins pass the
@@ -616,9 +653,13 @@ Variant      Stimulus
 ``nobypass`` 10 slices, regular and terminate bins only
 ============ ===================================================================
 
-In the first three, two slices each hold a directed run of 90 or 150 outstanding bits. Only
-``N(k)`` passes the limit in these runs. No unit test builds an outstanding run of more than
-16,000 bits, so an abort by ``F(k)`` and a full hold are not exercised in simulation.
+In the first three, two slices each hold a directed run of 90 or 150 outstanding bits, and two
+more build a long run over macroblocks of about 2,900 bits each whose bins never put a bit. In
+slice 8 a run of about 8,700 bits becomes final in the first bins of a macroblock that later
+passes ``MB_LIMIT_BITS``, so more than 1,000 bytes are in the hold when it is aborted and
+dropped (design review case 20). In slice 9 a run of about 17,500 bits becomes final in a
+macroblock of a few bins, which passes ``MB_FINAL_LIMIT`` and is aborted, and whose I_PCM form
+then releases the whole run through the hold.
 
 The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
 result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and

@@ -328,10 +328,13 @@ fails one of these checks:
 
 * ``N`` of the macroblock as sent is above ``MB_LIMIT_BITS``.
 * ``N - W`` of the macroblock as decided is above ``MB_LIMIT_BITS - MB_LIMIT_SAFE``.
-* A converted macroblock has ``W`` of at most ``MB_LIMIT_SAFE``.
+* A converted macroblock has ``W`` of at most ``MB_LIMIT_SAFE`` and ``P`` of at most
+  ``MB_RUN_SAFE``, so its verdict would not have been awaited.
+* ``F`` of the macroblock as decided is above ``P + N``.
 
 The second check is weaker than the bound that ``make bound`` proves (``N <= W + 1344``). The
-third also covers a conversion on ``F``, which the bound does not. The model stops with exit
+third covers conversions on ``N`` and on ``F``, and the fourth is the step from that bound to
+``F``. The model stops with exit
 status 1 when ``prev_intra8x8_pred_mode_flag`` of the syntax differs from that of the mode cost
 while no neighbour is I_PCM.
 

@@ -59,6 +59,7 @@ Port                      Dir   Description
 ``i_recon_chroma_wr_*``   in    One chroma reconstruction row of a slot (row 0 to 7, byte mask)
 ``i_verdict_valid``       in    Verdict of the next macroblock without one, a one-cycle pulse
 ``i_verdict_pcm``         in    0 commits the macroblock, 1 aborts it
+``i_run_long``            in    The coder holds a long outstanding run, see Macroblock size limit
 ``o_reg_valid``           out   Regular transfer offered
 ``i_reg_ready``           in    Regular transfer taken
 ``o_reg_count``           out   Entries in the transfer, 1 to 4
@@ -297,11 +298,15 @@ Macroblock size limit
 
 The generator counts for every macroblock ``W = 2 R + B`` over the chunks it forms, where ``R``
 is the regular and terminate bins and ``B`` the bypass bins. Slice tokens and I_PCM samples
-do not count. The count saturates at 4,095. By the safe bound of the encoding rules, a
-macroblock with ``W`` at most ``MB_LIMIT_SAFE`` (1,600) stays within the limit and is never
-aborted. Such a macroblock is resolved when its END chunk is formed, and its slot is released.
+do not count. The count saturates at 4,095. A macroblock is awaited when ``W`` is above
+``MB_LIMIT_SAFE`` (1,600) or ``i_run_long`` is high in the cycle in which its END chunk is
+formed. ``alr_cabac`` raises ``i_run_long`` early enough that the outstanding run in front of a
+macroblock formed while it is low stays within ``MB_RUN_SAFE``. By the safe bounds of the
+encoding rules, a macroblock that is not awaited is never aborted. It is resolved when its END
+chunk is formed, and its slot is released.
 
-A macroblock above the safe bound waits for its verdict. Its END chunk carries a mark, on which
+An awaited macroblock waits for its verdict. Its ``end_of_slice_flag`` entry carries ``waited``,
+which tells the coder to keep its clock for the verdict. Its END chunk carries a mark, on which
 each queue sets a barrier after the macroblock's last entry (regular queue, counted in entries)
 and after its last bypass bin (bypass queue, counted in bins). The transfer registers never load
 an entry behind a barrier, so nothing of the next macroblock leaves on either channel before
@@ -341,15 +346,15 @@ Entries          Content
                  macroblock of a slice
 ================ ===========================================================================
 
-An I_PCM macroblock is resolved when its END chunk is formed, like any macroblock within the
-safe bound, and always receives a commit verdict.
+An I_PCM macroblock always receives a commit verdict. It is resolved when its END chunk is
+formed, unless ``i_run_long`` makes it awaited.
 
 ===================== ========================================================================
 Register              Meaning
 ===================== ========================================================================
 ``held_r``            Per slot, read through but not yet resolved
 ``pending_r``         A macroblock has passed the reader's END and is not yet resolved
-``wait_r``            That macroblock is above the safe bound and waits for its verdict
+``wait_r``            That macroblock is awaited
 ``verdict_slot_r``    Slot of the next macroblock without a verdict
 ``sent_r``            Macroblocks whose ``mb_end`` entry was taken, less commit verdicts
 ``barrier_r``         Per queue, the position after the waiting macroblock's last entry or bin
@@ -452,10 +457,13 @@ random cycle after the first entry of the first coding has been taken and every 
 bin as well, so it falls in the middle of a macroblock, at its end, or during the wait, under
 the random back-pressure of both channels. A transfer taken in the cycle of the abort is
 discarded with the rest of the first coding. A commit comes one to four cycles after the final
-``mb_end`` entry, and in the cases with back-pressure, for a quarter of the macroblocks above
-the safe bound, 48 cycles after it.
-Every entry and bypass bin is checked to leave only after the verdict of each earlier
-macroblock above the safe bound. While a verdict is held and no write arrives and no transfer
+``mb_end`` entry, and in the cases with back-pressure, for a quarter of the awaited
+macroblocks, 48 cycles after it. ``i_run_long`` is raised for stretches of about 300 cycles at
+random, about every 2,000 cycles. The ``waited`` flag must be set on the final ``mb_end``
+entry of every macroblock above the safe bound and on no other entry, the run must hold
+macroblocks within the bound that are awaited because of ``i_run_long``, and every entry is
+checked to leave only after the verdict of each earlier awaited macroblock, and every bypass bin
+as well. While a verdict is held and no write arrives and no transfer
 is taken for 16 cycles, the gated clock must stand still. The unit runs on a clock gate driven by ``o_busy``, and the testbench
 checks that the gated clock stops after each case. A second instance on the free-running clock
 receives the same inputs, and its outputs (``o_busy``, ``o_idle``, the slot free flags and both
@@ -500,17 +508,17 @@ them. All figures are printed by ``make test`` (``se.default``).
 Case (content, size, QP)        Ready   Regular per  Bypass per   Cycles per    Enabled   Aborts
                                 low     cycle        cycle        macroblock
 =============================== ======= ============ ============ ============= ========= ======
-uniform noise 64x48, QP 22      none    3.979        0.654        856           99.7%     0
-uniform noise 32x32, QP 12      30%     3.199        1.419        591           94.7%     3
-smptebars 32x32, QP 0           30%     1.714        0.821        224           89.8%     3
-testsrc2 64x48, QP 27           30%     3.884        0.695        256           95.2%     0
-edges 64x32, QP 37              50%     3.802        0.556        260           87.9%     0
-diagonal 48x48, QP 37           30%     3.598        0.631        44            98.0%     0
-flat 32x32, QP 12               20%     0.805        0.458        32            90.2%     0
+uniform noise 64x48, QP 22      none    3.980        0.654        856           99.7%     0
+uniform noise 32x32, QP 12      30%     3.205        1.418        589           94.8%     3
+smptebars 32x32, QP 0           30%     1.882        0.955        213           93.8%     3
+testsrc2 64x48, QP 27           30%     3.651        0.653        265           91.1%     0
+edges 64x32, QP 37              50%     3.931        0.575        259           89.5%     0
+diagonal 48x48, QP 37           30%     3.482        0.611        41            97.9%     0
+flat 32x32, QP 12               20%     0.792        0.450        31            89.6%     0
 =============================== ======= ============ ============ ============= ========= ======
 
 A frame with only a few bins per macroblock runs at the writers' rate. Over all cases the clock
-runs in 94.7% of the cycles. A regular transfer that waits for ``alr_cabac`` stops the clock
+runs in 94.5% of the cycles. A regular transfer that waits for ``alr_cabac`` stops the clock
 only in a cycle in which the generator also has no room, the bypass channel moves nothing and
 no write arrives. In 1,359 cycles a verdict was held with nothing else moving, and the clock
 stood still in each of them.

@@ -586,8 +586,16 @@ static void encode_frame(frame_state *frame, FILE *stream, const char *trace, in
       if (mb->decided_bits - mb->weight > MB_LIMIT_BITS - MB_LIMIT_SAFE)
         fail_size(index, addr, "bits above the weight", mb->decided_bits - mb->weight,
                   MB_LIMIT_BITS - MB_LIMIT_SAFE);
-      if (mb->pcm && mb->weight <= MB_LIMIT_SAFE)
-        fail_size(index, addr, "converted with weight", mb->weight, MB_LIMIT_SAFE);
+      /* alr_se sends the next macroblock before this one's verdict only when both its weight and
+         the outstanding run in front of it are small, and such a macroblock is never converted */
+      long run = (long)start.outstanding;
+      int awaited = mb->weight > MB_LIMIT_SAFE || run > MB_RUN_SAFE;
+      if (mb->pcm && !awaited)
+        fail_size(index, addr, "converted without its verdict awaited, weight", mb->weight,
+                  MB_LIMIT_SAFE);
+      if (mb->decided_final > run + mb->decided_bits)
+        fail_size(index, addr, "final bits above the run and the bits", mb->decided_final,
+                  run + mb->decided_bits);
       if (report)
         fprintf(report, "%d %d %d %ld %ld %ld %ld %ld\n", index, addr, mb->pcm, mb->bits,
                 mb->weight, mb->bits, mb->decided_bits, mb->decided_final);

@@ -17,6 +17,7 @@
 #define MB_LIMIT_BITS 3200
 #define MB_LIMIT_SAFE 1600
 #define MB_FINAL_LIMIT 16000
+#define MB_RUN_SAFE 12800
 
 /* coarse-stage limits that the search mode can put back one at a time */
 #define LIMIT_SIZE 1u

@@ -1,5 +1,6 @@
 #!/usr/bin/python3
-"""Proof that a macroblock of weight 2R + B <= MB_LIMIT_SAFE never passes MB_LIMIT_BITS."""
+"""Proof that a macroblock of weight 2R + B <= MB_LIMIT_SAFE never passes MB_LIMIT_BITS, and
+with at most MB_RUN_SAFE outstanding bits in front of it never passes MB_FINAL_LIMIT."""
 import decimal
 import os
 import re
@@ -11,6 +12,8 @@ MODEL = os.path.join(ROOT, "dv", "model")
 
 MB_LIMIT_BITS = 3200
 MB_LIMIT_SAFE = 1600
+MB_FINAL_LIMIT = 16000
+MB_RUN_SAFE = 12800
 RANGE_LOW, RANGE_HIGH = 256, 510
 LAST_STATE = 62
 FLUSH_BITS = 3
@@ -180,7 +183,12 @@ def main():
     print(f"N <= 2R + B + {float(span):.4f} x {contexts} + {float(constant):.4f} "
           f"= 2R + B + {float(slack):.3f}")
     print(f"W <= {MB_LIMIT_SAFE} gives N <= {bound}, limit {MB_LIMIT_BITS}")
-    if bound > MB_LIMIT_BITS:
+
+    # every final bit of the macroblock was outstanding in front of it or is one of its own N
+    final_bound = MB_RUN_SAFE + bound
+    print(f"a run of at most {MB_RUN_SAFE} in front gives F <= {final_bound}, "
+          f"limit {MB_FINAL_LIMIT}")
+    if bound > MB_LIMIT_BITS or final_bound > MB_FINAL_LIMIT:
         print("BOUND FAILED")
         return 1
     print("BOUND HOLDS")

@@ -33,7 +33,8 @@ module alr_cabac
     output mb_bits_t o_bits,
 
     output logic o_verdict_valid,
-    output logic o_verdict_pcm
+    output logic o_verdict_pcm,
+    output logic o_run_long
 );
 
   localparam int unsigned REG_GROUP_W = REG_LANE_CNT_W + REG_LANES * $bits(reg_entry_t);
@@ -120,6 +121,9 @@ module alr_cabac
   logic                                         settle;
   logic                                         blocked;
   logic                                         commit;
+  logic                                         hold_commit;
+  logic                                         pcm_open_r;
+  logic                                         pcm_commit_r;
   logic                                         reinit;
   logic        [                     PIX_W-1:0] token_pcm;
   logic                                         token_pcm_last;
@@ -127,12 +131,11 @@ module alr_cabac
   logic                                         seg_mb_end;
   logic                                         verdict_due;
 
-  // weight 2R + B of the macroblocks between the front and the merge output
+  // macroblocks between the front and the merge output whose verdict alr_se awaits
   localparam int unsigned HEAVY_DEPTH = 32;
   localparam int unsigned HEAVY_COUNT_W = $clog2(HEAVY_DEPTH + 1);
-  localparam int unsigned WEIGHT_W = $clog2(MB_LIMIT_SAFE) + 2;
-  logic      [     WEIGHT_W-1:0] weight_r;
-  logic      [     WEIGHT_W-1:0] weight_sum;
+  logic                          bins_waited;
+  logic                          run_long;
   logic      [  HEAVY_DEPTH-1:0] heavy_r;
   logic      [  HEAVY_DEPTH-1:0] heavy_nxt;
   logic      [HEAVY_COUNT_W-1:0] heavy_count_r;
@@ -194,6 +197,7 @@ module alr_cabac
       .i_bin_ready     (bin_ready),
       .o_bin_count     (bin_count),
       .o_bins          (lane_bins),
+      .o_bins_waited   (bins_waited),
       .o_token_valid   (token_valid),
       .i_token_ready   (token_ready),
       .o_token_kind    (token_kind),
@@ -320,8 +324,17 @@ module alr_cabac
       .o_verdict_pcm  (o_verdict_pcm),
       .o_verdict_due  (verdict_due),
       .o_restore      (restore),
-      .o_restore_low  (restore_low)
+      .o_restore_low  (restore_low),
+      .o_run_long     (run_long)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_run_long <= 1'b0;
+    end else begin
+      o_run_long <= run_long;
+    end
+  end
 
   assign commit = o_verdict_valid && !o_verdict_pcm;
 
@@ -337,6 +350,21 @@ module alr_cabac
       recover_r <= restore || (recover_r && !settle);
     end
   end
+
+  // The I_PCM form that follows an abort is committed towards the hold as soon as the held data
+  // is dropped, and its own verdict is not passed on. Its flush releases the outstanding run in
+  // front of it, which has no bound and must not wait in the hold for the verdict.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pcm_open_r   <= 1'b0;
+      pcm_commit_r <= 1'b0;
+    end else begin
+      pcm_open_r   <= restore || (pcm_open_r && !commit);
+      pcm_commit_r <= settle;
+    end
+  end
+
+  assign hold_commit = (commit && !pcm_open_r) || pcm_commit_r;
 
   alr_fifo #(
       .WIDTH($bits(desc_t)),
@@ -393,7 +421,7 @@ module alr_cabac
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_commit    (commit),
+      .i_commit    (hold_commit),
       .i_drop      (settle),
       .i_item_valid(item_valid_r),
       .o_item_ready(hold_ready),
@@ -425,45 +453,29 @@ module alr_cabac
     end
   end
 
-  // weight of each macroblock as the bins leave the front
+  // alr_se marks the last entry of each macroblock whose verdict it awaits
   assign run_taken = bin_valid && bin_ready;
   assign run_end   = run_taken && lane_bins[bin_count-1'b1].tag.mb_end;
-
-  always_comb begin
-    weight_sum = weight_r;
-    for (int lane = 0; lane < GROUP; lane++) begin
-      if (lane < 32'(bin_count)) begin
-        weight_sum = weight_sum + WEIGHT_W'(2) + WEIGHT_W'(lane_bins[lane].tag.bypass_count);
-      end
-    end
-    if (weight_sum > WEIGHT_W'(MB_LIMIT_SAFE + 1)) begin
-      weight_sum = WEIGHT_W'(MB_LIMIT_SAFE + 1);
-    end
-  end
 
   always_comb begin
     heavy_nxt  = seg_mb_end ? heavy_r >> 1 : heavy_r;
     heavy_kept = heavy_count_r - HEAVY_COUNT_W'(seg_mb_end);
     if (run_end) begin
-      heavy_nxt[$clog2(HEAVY_DEPTH)'(heavy_kept)] = weight_sum > WEIGHT_W'(MB_LIMIT_SAFE);
+      heavy_nxt[$clog2(HEAVY_DEPTH)'(heavy_kept)] = bins_waited;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || restore) begin
-      weight_r      <= '0;
       heavy_r       <= '0;
       heavy_count_r <= '0;
     end else begin
-      if (run_taken) begin
-        weight_r <= run_end ? '0 : weight_sum;
-      end
       heavy_r       <= heavy_nxt;
       heavy_count_r <= heavy_kept + HEAVY_COUNT_W'(run_end);
     end
   end
 
-  // The verdict of a macroblock above the safe weight must not wait for the bins of the next
+  // The verdict of a macroblock that alr_se waits for must not wait for the bins of the next
   // one, because alr_se holds them back until it has the verdict. The clock therefore stays on
   // until the last segment of such a macroblock has been counted.
   assign heavy_end = seg_mb_end && heavy_r[0];
@@ -523,6 +535,35 @@ module alr_cabac
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || restore)
     run_end |-> 32'(heavy_kept) < HEAVY_DEPTH)
   else $error("weight flags of too many macroblocks");
+
+  // flags of the macroblocks whose end has passed the front and whose verdict is owed
+  logic        [HEAVY_DEPTH-1:0] owed_waited_r;
+  logic        [HEAVY_DEPTH-1:0] owed_waited_nxt;
+  int unsigned                   owed_count_r;
+  int unsigned                   owed_kept;
+
+  always_comb begin
+    owed_waited_nxt = o_verdict_valid ? owed_waited_r >> 1 : owed_waited_r;
+    owed_kept       = owed_count_r - ((o_verdict_valid && owed_count_r != 0) ? 1 : 0);
+    if (run_end) begin
+      owed_waited_nxt[owed_kept] = bins_waited;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || restore) begin
+      owed_waited_r <= '0;
+      owed_count_r  <= 0;
+    end else begin
+      owed_waited_r <= owed_waited_nxt;
+      owed_count_r  <= owed_kept + (run_end ? 1 : 0);
+    end
+  end
+
+  a_abort_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_verdict_valid && o_verdict_pcm |-> owed_count_r == 0 || owed_waited_r[0])
+  else $error("abort of a macroblock whose verdict alr_se does not await");
 
   a_heavy_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || restore)

@@ -25,7 +25,8 @@ module alr_cabac_emit
     output logic o_verdict_due,
 
     output logic             o_restore,
-    output logic [LOW_W-1:0] o_restore_low
+    output logic [LOW_W-1:0] o_restore_low,
+    output logic             o_run_long
 );
 
   localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = {{(OUTSTANDING_W - 3) {1'b1}}, 3'b000};
@@ -457,6 +458,7 @@ module alr_cabac_emit
   assign o_verdict_valid = commit || abort;
   assign o_verdict_pcm   = abort;
   assign o_verdict_due   = bits_valid_r || over_bits_r || desc_valid_r;
+  assign o_run_long      = ones_r >= OUTSTANDING_W'(RUN_LONG);
   assign o_restore       = restore_r;
   assign o_restore_low   = low_snap_r;
 

@@ -16,6 +16,7 @@ module alr_cabac_front
     input  logic                          i_bin_ready,
     output logic     [REG_LANE_CNT_W-1:0] o_bin_count,
     output hpc_bin_t [         GROUP-1:0] o_bins,
+    output logic                          o_bins_waited,
 
     output logic                    o_token_valid,
     input  logic                    i_token_ready,
@@ -34,6 +35,7 @@ module alr_cabac_front
   logic                            bin_valid_r;
   logic       [REG_LANE_CNT_W-1:0] bin_count_r;
   hpc_bin_t   [         GROUP-1:0] bins_r;
+  logic                            waited_r;
 
   reg_entry_t [     REG_LANES-1:0] lanes;
   logic       [     REG_LANES-1:0] lane_bin;
@@ -111,12 +113,14 @@ module alr_cabac_front
     if (load) begin
       bin_count_r <= run;
       bins_r      <= bins_nxt;
+      waited_r    <= lanes[run-1'b1].mb_end && lanes[run-1'b1].waited;
     end
   end
 
   assign o_bin_valid      = bin_valid_r;
   assign o_bin_count      = bin_count_r;
   assign o_bins           = bins_r;
+  assign o_bins_waited    = waited_r;
   assign o_token_valid    = head_token && !bin_valid_r;
   assign o_token_slice    = lanes[0].slice;
   assign o_token_pcm      = lanes[0].pcm;

@@ -5,6 +5,10 @@ package alr_cabac_pkg;
 
   // the longest slice has fewer than 2**OUTSTANDING_W - 8 renormalization events
   localparam int unsigned OUTSTANDING_W = 33;
+
+  // outstanding run from which alr_se waits for every verdict, far enough below MB_RUN_SAFE for
+  // the bins between alr_se and the emit stage
+  localparam int unsigned RUN_LONG = 8192;
   localparam int unsigned LOW_W = 10;
   localparam int unsigned SEG_SLOTS = GROUP;
   localparam int unsigned SEG_RUNS = SEG_SLOTS + 1;

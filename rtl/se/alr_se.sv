@@ -41,9 +41,10 @@ module alr_se
     input logic [ LINE_BYTES-1:0] i_recon_chroma_wr_mask,
     input logic [COEF_WORD_W-1:0] i_recon_chroma_wr_data,
 
-    // verdict of the coder on each macroblock
+    // verdict of the coder on each macroblock, and its long outstanding run
     input logic i_verdict_valid,
     input logic i_verdict_pcm,
+    input logic i_run_long,
 
     // regular channel
     output logic                            o_reg_valid,
@@ -292,6 +293,7 @@ module alr_se
       .o_pcm_row    (pcm_row_index),
       .i_pcm_row    (pcm_row),
       .o_mb_end     (mb_end),
+      .i_run_long   (i_run_long),
       .o_mb_unsafe  (mb_unsafe),
       .i_item_valid (item_valid),
       .o_item_pop   (item_pop),

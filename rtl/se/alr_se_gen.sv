@@ -22,7 +22,8 @@ module alr_se_gen
     output logic [RECON_ROW_W-1:0] o_pcm_row,
     input  logic [COEF_WORD_W-1:0] i_pcm_row,
 
-    // end of a macroblock, and whether its weighted bin count passed the safe bound
+    // a long outstanding run in the coder, and the end of a macroblock whose verdict is awaited
+    input  logic i_run_long,
     output logic o_mb_end,
     output logic o_mb_unsafe,
 
@@ -314,7 +315,9 @@ module alr_se_gen
   end
 
   assign o_mb_end    = fire && cur_r.kind == STEP_END;
-  assign o_mb_unsafe = weight_nxt >= WEIGHT_W'(MB_LIMIT_SAFE - 1);
+  // The verdict is also awaited while the coder holds a long outstanding run, because that run
+  // may become final inside the macroblock and pass MB_FINAL_LIMIT whatever its weight.
+  assign o_mb_unsafe = weight_nxt >= WEIGHT_W'(MB_LIMIT_SAFE - 1) || i_run_long;
 
   // phases
   always_ff @(posedge i_clk) begin
@@ -436,6 +439,9 @@ module alr_se_gen
     if (fire) begin
       reg_chunk_r      <= chunk;
       reg_chunk_r.mark <= o_mb_end && o_mb_unsafe;
+      for (int lane = 0; lane < GEN_LANES; lane++) begin
+        reg_chunk_r.lane[lane].waited <= o_mb_end && o_mb_unsafe && chunk.lane[lane].mb_end;
+      end
     end
     if (fire && need_byp) begin
       byp_chunk_r <= lev_byp;

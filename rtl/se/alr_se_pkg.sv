@@ -219,6 +219,7 @@ package alr_se_pkg;
     logic [CTX_W-1:0]       ctx;
     logic [BYP_COUNT_W-1:0] bypass_count;
     logic                   mb_end;
+    logic                   waited;
     logic [PIX_W-1:0]       pcm;
   } lane_t;
 

@@ -103,6 +103,7 @@ module alr_se_reg_queue
       out_nxt[i].ctx          = lane.ctx;
       out_nxt[i].bypass_count = lane.bypass_count;
       out_nxt[i].mb_end       = lane.mb_end;
+      out_nxt[i].waited       = lane.waited;
       out_nxt[i].pcm          = lane.pcm;
       if (3'(i) < take && (lane.kind == REG_SLICE_START || lane.kind == REG_SLICE_END)) begin
         out_nxt[i].slice = info_r[info_index];

@@ -183,6 +183,7 @@ module alr_top
   out_item_t                                               out_item;
   logic                                                    verdict_valid;
   logic                                                    verdict_pcm;
+  logic                                                    run_long;
   logic                                                    recon_luma_wr_valid;
   logic                    [              COEF_SLOT_W-1:0] recon_luma_wr_slot;
   logic                    [  $clog2(RECON_LUMA_ROWS)-1:0] recon_luma_wr_row;
@@ -512,6 +513,7 @@ module alr_top
       .i_recon_chroma_wr_data (recon_chroma_wr_data),
       .i_verdict_valid        (verdict_valid),
       .i_verdict_pcm          (verdict_pcm),
+      .i_run_long             (run_long),
       .o_reg_valid            (reg_valid),
       .i_reg_ready            (reg_ready),
       .o_reg_count            (reg_count),
@@ -543,7 +545,8 @@ module alr_top
       .o_bits_valid   (mb_bits_valid),
       .o_bits         (mb_bits),
       .o_verdict_valid(verdict_valid),
-      .o_verdict_pcm  (verdict_pcm)
+      .o_verdict_pcm  (verdict_pcm),
+      .o_run_long     (run_long)
   );
 
   alr_nal u_nal (

@@ -11,6 +11,7 @@
 #define MB_LIMIT_BITS 3200
 #define MB_LIMIT_SAFE 1600
 #define MB_FINAL_LIMIT 16000
+#define MB_RUN_SAFE 12800
 #define PCM_BYTES 384
 
 static const int8_t init_i[CONTEXTS][2] = {
@@ -306,7 +307,8 @@ static mark_t marks[4096];
 /* one regular entry and the bypass bins that follow it */
 /* kinds: R regular, T terminate, E slice end, P I_PCM sample (ctx holds the byte), and the
    markers a (an aborted attempt starts), z (it ends, verdict number in ctx) and w (wait for the
-   verdict number in ctx before sending more) */
+   verdict number in ctx before sending more); bin of z and w is 1 when the outstanding run in
+   front of the macroblock is above MB_RUN_SAFE */
 typedef struct {
     char kind;
     int ctx;
@@ -395,6 +397,46 @@ static void directed_run(coder_t *c, int run_bits, int resolve_bit) {
         fprintf(stderr, "directed run of %d bits not reached\n", run_bits);
         exit(1);
     }
+}
+
+/* bins of one macroblock that bring the outstanding run the given number of bits further. Once
+   the run has started, a regular bin and its bypass bins are tried again with another context
+   whenever they put a bit. */
+static void run_macroblock(coder_t *c, long events) {
+    static coder_t saved;
+    long target = c->outstanding + events;
+    /* the terminate bin at the end takes 2 from the range and must neither put nor renormalize */
+    while (c->outstanding < target || c->range < 258 || c->low + c->range - 2 <= 512) {
+        memcpy(&saved, c, sizeof(saved));
+        uint8_t partial = c->bytes[c->byte_count];
+        int first_entry = entry_count;
+        int attempt = 0;
+        for (;;) {
+            int ctx = (int)(rnd() % 276);
+            entry_t *e = add_entry('R', ctx, 0, 0);
+            e->bin = choose(probe(c, 'R', ctx, 0), probe(c, 'R', ctx, 1));
+            encode_decision(c, ctx, e->bin);
+            int run = c->outstanding < target ? MAX_BYPASS : (int)(rnd() % 8);
+            for (int i = 0; i < run; i++) {
+                int bin = choose(probe(c, 'B', 0, 0), probe(c, 'B', 0, 1));
+                e->bypass[e->bypass_count++] = (char)('0' + bin);
+                encode_bypass(c, bin);
+            }
+            if ((c->puts == saved.puts && c->low < 512 && c->low + c->range > 512)
+                || saved.outstanding < 64) {
+                break;
+            }
+            memcpy(c, &saved, sizeof(saved));
+            c->bytes[c->byte_count] = partial;
+            entry_count = first_entry;
+            if (++attempt == 1000) {
+                fprintf(stderr, "outstanding run of %ld bits not reached\n", target);
+                exit(1);
+            }
+        }
+    }
+    add_entry('T', 0, 0, 1);
+    encode_terminate(c, 0);
 }
 
 static int bypass_percent = 25;
@@ -506,7 +548,11 @@ int main(int argc, char **argv) {
         slice.abort = (s == 3) ? 1 : ((s == 7) ? 2 : 0);
         /* a stream without bypass bins leaves the bypass channel idle throughout */
         int directed = bypass_percent > 0 && ((s == 2) || (s == 5));
-        int mbs = directed ? 3 : 1 + (int)(rnd() % 6);
+        /* Slice 8 holds a run of about 8,700 outstanding bits that becomes final in a macroblock
+           then aborted by its size, and slice 9 one of about 17,400 that passes MB_FINAL_LIMIT in
+           a macroblock of small weight. */
+        int long_run = bypass_percent > 0 && ((s == 8) || (s == 9));
+        int mbs = directed ? 3 : (long_run ? (s == 8 ? 4 : 7) : 1 + (int)(rnd() % 6));
 
         entry_count = 0;
         coder.record = 1;
@@ -533,7 +579,7 @@ int main(int argc, char **argv) {
         previous_cut = slice.abort != 0;
         /* I_PCM in every place of a slice: first, last, middle and a slice of one macroblock */
         int forced = -1;
-        if (!slice.abort && !directed) {
+        if (!slice.abort && !directed && !long_run) {
             switch (s % 5) {
             case 0: forced = 0; break;
             case 1: forced = mbs - 1; break;
@@ -550,7 +596,11 @@ int main(int argc, char **argv) {
             int first_entry = entry_count;
             long start_position = bit_position(&coder);
             long start_put = coder.putbits;
-            if (directed && mb == 1) {
+            if (long_run && mb < mbs - 1) {
+                run_macroblock(&coder, 2900);
+            } else if (long_run) {
+                random_macroblock(&coder, hot_ctx, hot_bin, last, s == 8 ? 0 : 20, s == 8);
+            } else if (directed && mb == 1) {
                 directed_run(&coder, s == 2 ? 150 : 90, s == 2 ? 1 : 0);
                 add_entry('T', 0, 0, 1);
                 encode_terminate(&coder, 0);
@@ -562,9 +612,15 @@ int main(int argc, char **argv) {
             long coded_bits = bit_position(&coder) - start_position;
             long final_bits = coder.putbits - start_put;
             verdicts++;
+            int run_front = saved.outstanding > MB_RUN_SAFE;
+            int converted = 0;
+            if (long_run && mb == mbs - 1) {
+                printf("slice %d: %ld outstanding bits in front of macroblock %d, %ld final, %ld coded\n",
+                       s, (long)saved.outstanding, mb, final_bits, coded_bits);
+            }
             if (coded_bits > MB_LIMIT_BITS || final_bits > MB_FINAL_LIMIT) {
                 /* the attempt is sent until its abort verdict, then the macroblock as I_PCM */
-                add_entry('z', verdicts, 0, 0);
+                add_entry('z', verdicts, run_front, 0);
                 memmove(&entries[first_entry + 1], &entries[first_entry],
                         sizeof(entry_t) * (size_t)(entry_count - first_entry));
                 memset(&entries[first_entry], 0, sizeof(entry_t));
@@ -574,6 +630,7 @@ int main(int argc, char **argv) {
                 memcpy(&coder, &saved, sizeof(coder));
                 coder.bytes[coder.byte_count] = partial;
                 pcm_macroblock(&coder, last);
+                converted = 1;
                 verdicts++;
                 pcm_count++;
             }
@@ -584,8 +641,9 @@ int main(int argc, char **argv) {
                     weight += 2 + entries[counted].bypass_count;
                 }
             }
-            if (weight > MB_LIMIT_SAFE) {
-                add_entry('w', verdicts, 0, 0);
+            if (weight > MB_LIMIT_SAFE || run_front) {
+                /* the flush of an I_PCM form may release the run before its end */
+                add_entry('w', verdicts, run_front && !converted, 0);
                 counted = entry_count;
             }
             long position = bit_position(&coder);

@@ -24,6 +24,7 @@ module tb_cabac;
   mb_bits_t                        bits;
   logic                            verdict_valid;
   logic                            verdict_pcm;
+  logic                            run_long;
 
   always #1 clk = !clk;
 
@@ -58,7 +59,8 @@ module tb_cabac;
       .o_bits_valid   (bits_valid),
       .o_bits         (bits),
       .o_verdict_valid(verdict_valid),
-      .o_verdict_pcm  (verdict_pcm)
+      .o_verdict_pcm  (verdict_pcm),
+      .o_run_long     (run_long)
   );
 
   // bin trace
@@ -80,6 +82,9 @@ module tb_cabac;
   int          wait_reg             [$];
   int          wait_byp             [$];
   int          wait_verdict         [$];
+  bit          attempt_run          [$];
+  bit          wait_run             [$];
+  int          run_long_checked = 0;
   int          verdict_count = 0;
   bit          verdict_history      [$];
   int          aborts_seen = 0;
@@ -186,16 +191,20 @@ module tb_cabac;
           in_attempt = 1'b1;
         end
         "z", "w": begin
-          void'($sscanf(line, "%s %d", word, count));
+          // alr_se marks the end of every macroblock whose verdict it awaits
+          void'($sscanf(line, "%s %d %d", word, count, bin));
+          reg_all[$].waited = 1'b1;
           if (line[0] == "z") begin
             attempt_reg_end.push_back(reg_all.size());
             attempt_byp_end.push_back(byp_all.size());
             attempt_verdict.push_back(count);
+            attempt_run.push_back(1'(bin));
             in_attempt = 1'b0;
           end else begin
             wait_reg.push_back(reg_all.size());
             wait_byp.push_back(byp_all.size());
             wait_verdict.push_back(count);
+            wait_run.push_back(1'(bin));
           end
         end
         "R", "T", "E", "P": begin
@@ -356,6 +365,13 @@ module tb_cabac;
     return stop;
   endfunction
 
+  // A macroblock with more than MB_RUN_SAFE outstanding bits in front of it must find the coder's
+  // long-run flag set once its last entry has been taken, where alr_se decides to await it.
+  function automatic void check_run_long();
+    if (!run_long) fail("long-run flag clear after a macroblock behind a long outstanding run");
+    run_long_checked++;
+  endfunction
+
   // Skips the rest of an aborted attempt and holds the channel at the end of an attempt or of a
   // macroblock above the safe weight until its verdict has arrived.
   task automatic channel_marks(ref int index, input bit bypass);
@@ -363,6 +379,7 @@ module tb_cabac;
     bit waited = 1'b0;
     if (attempt >= 0) index = bypass ? attempt_byp_end[attempt] : attempt_reg_end[attempt];
     for (int i = 0; i < attempt_verdict.size(); i++) begin
+      if (!bypass && attempt < 0 && attempt_run[i] && index == attempt_reg_end[i]) check_run_long();
       if (index == (bypass ? attempt_byp_end[i] : attempt_reg_end[i])) begin
         while (verdict_count < attempt_verdict[i]) @(posedge clk);
         waited = 1'b1;
@@ -376,6 +393,7 @@ module tb_cabac;
       end
     end
     for (int i = 0; i < wait_verdict.size(); i++) begin
+      if (!bypass && wait_run[i] && index == wait_reg[i]) check_run_long();
       if (index == (bypass ? wait_byp[i] : wait_reg[i])) begin
         while (verdict_count < wait_verdict[i]) @(posedge clk);
         waited = 1'b1;
@@ -811,6 +829,8 @@ module tb_cabac;
            ));
     end
     $display("%0d macroblocks aborted and sent again as I_PCM", aborts_checked);
+    $display("%0d macroblocks behind a long outstanding run found the long-run flag set",
+             run_long_checked);
     $display("%0d regular entries and %0d bypass bins sent, %0d cycles, %0d busy, %0d issuing",
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
     $display("%0d bypass bins checked in order at the merge, %0d macroblock marks checked",

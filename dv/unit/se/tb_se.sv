@@ -37,6 +37,7 @@ module tb_se;
     int                                  final_byp;
     int                                  end_index;
     bit                                  unsafe;
+    bit                                  waited;
   } mb_t;
 
   typedef struct {
@@ -90,6 +91,7 @@ module tb_se;
   logic            [   COEF_WORD_W-1:0] recon_chroma_data;
   logic                                 verdict_valid;
   logic                                 verdict_pcm;
+  logic                                 run_long;
   logic                                 reg_valid;
   logic                                 reg_ready;
   logic            [REG_LANE_CNT_W-1:0] reg_count;
@@ -154,6 +156,7 @@ module tb_se;
       .i_recon_chroma_wr_data (recon_chroma_data),
       .i_verdict_valid        (verdict_valid),
       .i_verdict_pcm          (verdict_pcm),
+      .i_run_long             (run_long),
       .o_reg_valid            (reg_valid),
       .i_reg_ready            (reg_ready),
       .o_reg_count            (reg_count),
@@ -201,6 +204,7 @@ module tb_se;
       .i_recon_chroma_wr_data (recon_chroma_data),
       .i_verdict_valid        (verdict_valid),
       .i_verdict_pcm          (verdict_pcm),
+      .i_run_long             (run_long),
       .o_reg_valid            (free_reg_valid),
       .i_reg_ready            (reg_ready),
       .o_reg_count            (free_reg_count),
@@ -600,11 +604,23 @@ module tb_se;
     end
   end
 
-  // an entry of macroblock m may leave only once every earlier macroblock above the safe bound
-  // has its verdict
+  // The coder's long-run flag is set for stretches of a few hundred cycles, and every macroblock
+  // whose final coding ends while it is set must be awaited as well.
+  int unsigned run_waited = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_long <= 1'b0;
+    end else if ($urandom_range(run_long ? 299 : 1999) == 0) begin
+      run_long <= !run_long;
+    end
+  end
+
+  // an entry of macroblock m may leave only once every earlier macroblock that is awaited has its
+  // verdict
   function automatic bit early(int unsigned m, int unsigned commits);
     for (int unsigned j = commits; j < m; j++) begin
-      if (mbs[j].unsafe) begin
+      if (mbs[j].unsafe || mbs[j].waited) begin
         return 1'b1;
       end
     end
@@ -656,6 +672,18 @@ module tb_se;
               $error("regular entry %0d of macroblock %0d sent before the verdict it waits for",
                      reg_index, e.mb);
               errors++;
+            end
+            if (got.waited != 1'b0 && !got.mb_end) begin
+              $error("regular entry %0d marked as awaited without ending a macroblock", reg_index);
+              errors++;
+            end
+            if (got.mb_end && !e.attempt) begin
+              if (mbs[e.mb].unsafe && !got.waited) begin
+                $error("macroblock %0d above the safe bound not marked as awaited", e.mb);
+                errors++;
+              end
+              mbs[e.mb].waited = got.waited;
+              if (got.waited && !mbs[e.mb].unsafe) run_waited++;
             end
           end
           reg_index++;
@@ -745,7 +773,7 @@ module tb_se;
         end
       end else if (reg_index >= mbs[v].end_index) begin
         if (hold_cycles == 0) begin
-          long_hold   = mbs[v].unsafe && reg_stall != 0 && $urandom_range(3) == 0;
+          long_hold = (mbs[v].unsafe || mbs[v].waited) && reg_stall != 0 && $urandom_range(3) == 0;
           hold_cycles = long_hold ? 48 : 1 + $urandom_range(4);
         end
         hold_cycles--;
@@ -955,6 +983,11 @@ module tb_se;
              quiet_checks);
     if (quiet_checks == 0) begin
       $error("no cycle in which only a verdict was awaited");
+      errors++;
+    end
+    $display("%0d macroblocks within the safe bound awaited behind the long-run flag", run_waited);
+    if (run_waited == 0) begin
+      $error("no macroblock awaited behind the long-run flag");
       errors++;
     end
 
