@@ -635,9 +635,10 @@ passes its limit is written to the trace twice: first as sent, marked as an atte
 I_PCM form with random samples, which is what the expected stream holds. The testbench behaves
 as ``alr_se``: it sends an attempt until its abort verdict arrives, withdrawing a group it still
 offers and skipping the rest of the attempt on both channels, and then sends the I_PCM form. After
-an attempt and after every macroblock whose weight ``2R + B`` is above ``MB_LIMIT_SAFE`` or
-whose ``P(k)`` is above ``MB_RUN_SAFE`` both drivers wait for that macroblock's verdict, and its
-last entry carries ``waited``. For a macroblock of the second kind ``o_run_long`` must be high
+an attempt both drivers wait for its verdict. After every macroblock whose weight ``2R + B`` is
+above ``MB_LIMIT_SAFE`` or whose ``P(k)`` is above ``MB_RUN_SAFE`` the regular driver waits for
+its verdict, while the bypass driver goes on with the next macroblock as ``alr_se`` does, and the
+macroblock's last entry carries ``waited``. For a macroblock of the second kind ``o_run_long`` must be high
 once its last entry has been taken. The testbench checks that each attempt gets an abort
 verdict and every other waited-for macroblock a commit verdict, and counts the aborts. Slices 0,
 1, 2 and 3 of every five carry a macroblock forced above the limit in first, last and middle

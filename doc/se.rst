@@ -286,7 +286,7 @@ prefix).
 Queues and channels
 -------------------
 
-The regular queue holds 32 entries of 19 bits and the slice infos of up to four tokens in a
+The regular queue holds 32 entries and the slice infos of up to four tokens in a
 side FIFO. Its transfer register loads up to four entries whenever it is empty or taken, and
 pulls one slice info for each token among them. The bypass queue first forms a chunk's run,
 then writes it into a 128-bit ring, and its transfer register loads up to eight bins.
@@ -307,11 +307,13 @@ chunk is formed, and its slot is released.
 
 An awaited macroblock waits for its verdict. Its ``end_of_slice_flag`` entry carries ``waited``,
 which tells the coder to keep its clock for the verdict. Its END chunk carries a mark, on which
-each queue sets a barrier after the macroblock's last entry (regular queue, counted in entries)
-and after its last bypass bin (bypass queue, counted in bins). The transfer registers never load
-an entry behind a barrier, so nothing of the next macroblock leaves on either channel before
-the commit verdict removes both barriers. The stages above go on with the next macroblock until
-the queues are full, so the wait costs only the cycles in which the queues would have drained.
+the regular queue sets a barrier after the macroblock's last entry, counted in entries. The
+transfer register never loads an entry behind the barrier, so no regular entry of the next
+macroblock leaves before the commit verdict removes the barrier. The bypass queue has no
+barrier. The coder takes a bypass bin only after the regular bin in front of it, so the bypass
+bins of the next macroblock wait in its input FIFO, and an abort drops them there and in the
+bypass queue alike. The stages above go on with the next macroblock until the queues are full,
+so the wait costs only the cycles in which the queues would have drained.
 
 Reader stage b passes the END step of a macroblock only when the macroblock before it is
 resolved. The header and blocks of the next macroblock pass meanwhile. At most one macroblock
@@ -357,7 +359,7 @@ Register              Meaning
 ``wait_r``            That macroblock is awaited
 ``verdict_slot_r``    Slot of the next macroblock without a verdict
 ``sent_r``            Macroblocks whose ``mb_end`` entry was taken, less commit verdicts
-``barrier_r``         Per queue, the position after the waiting macroblock's last entry or bin
+``barrier_r``         Regular queue, the position after the waiting macroblock's last entry
 ===================== ========================================================================
 
 Abort and clock gating
@@ -387,7 +389,7 @@ Generator           An item is loaded, a chunk is formed (``fire``), or ``chunk_
 Regular queue       A chunk arrives, a transfer is taken, or the empty transfer register loads
                     from the queue in front of the barrier
 Bypass queue        A chunk arrives, ``run_valid_r`` is set, a transfer is taken, or the empty
-                    transfer register loads from the ring in front of the barrier
+                    transfer register loads from the ring
 =================== ===========================================================================
 
 The item FIFO has no term, because it moves only on a push from preparation or a pop by the
@@ -424,7 +426,7 @@ Module                          Checks
 ``alr_se_reg_queue``            Transfers stable and of 1 to 4 entries, no overflow, a slice
                                 info for every token, nothing taken beyond the barrier
 ``alr_se_byp_queue``            Transfers stable and of 1 to 8 bins, no overflow, runs within
-                                40, nothing taken beyond the barrier
+                                40
 ``alr_se_verdict``              A commit only for a macroblock sent, the verdict count never
                                 wraps, an abort only for a macroblock that is not resolved, one
                                 pending macroblock at a time, every coded END expected, the
@@ -462,8 +464,9 @@ macroblocks, 48 cycles after it. ``i_run_long`` is raised for stretches of about
 random, about every 2,000 cycles. The ``waited`` flag must be set on the final ``mb_end``
 entry of every macroblock above the safe bound and on no other entry, the run must hold
 macroblocks within the bound that are awaited because of ``i_run_long``, and every entry is
-checked to leave only after the verdict of each earlier awaited macroblock, and every bypass bin
-as well. While a verdict is held and no write arrives and no transfer
+checked to leave only after the verdict of each earlier awaited macroblock. Bypass bins may leave
+before it, and their number is printed. It is usually 0, because the significance map of the
+next macroblock's first block fills the regular queue before its first bypass bin is formed. While a verdict is held and no write arrives and no transfer
 is taken for 16 cycles, the gated clock must stand still. The unit runs on a clock gate driven by ``o_busy``, and the testbench
 checks that the gated clock stops after each case. A second instance on the free-running clock
 receives the same inputs, and its outputs (``o_busy``, ``o_idle``, the slot free flags and both

@@ -329,21 +329,19 @@ module alr_se
   );
 
   alr_se_byp_queue u_byp_queue (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (i_flush),
-      .i_abort          (abort),
-      .i_mark           (chunk_valid && reg_chunk.mark),
-      .i_barrier_release(barrier_release),
-      .i_chunk_valid    (byp_valid),
-      .i_chunk          (byp_chunk),
-      .o_room           (byp_room),
-      .o_byp_valid      (o_byp_valid),
-      .i_byp_ready      (i_byp_ready),
-      .o_byp_count      (o_byp_count),
-      .o_byp_bins       (o_byp_bins),
-      .o_busy           (byp_busy),
-      .o_idle           (byp_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_abort      (abort),
+      .i_chunk_valid(byp_valid),
+      .i_chunk      (byp_chunk),
+      .o_room       (byp_room),
+      .o_byp_valid  (o_byp_valid),
+      .i_byp_ready  (i_byp_ready),
+      .o_byp_count  (o_byp_count),
+      .o_byp_bins   (o_byp_bins),
+      .o_busy       (byp_busy),
+      .o_idle       (byp_idle)
   );
 
   alr_se_verdict u_verdict (

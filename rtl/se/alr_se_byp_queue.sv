@@ -7,10 +7,6 @@ module alr_se_byp_queue
     input logic i_flush,
     input logic i_abort,
 
-    // bins behind a macroblock that can still be aborted wait for its verdict
-    input logic i_mark,
-    input logic i_barrier_release,
-
     // bypass bins of the level engine
     input  logic       i_chunk_valid,
     input  byp_chunk_t i_chunk,
@@ -35,12 +31,6 @@ module alr_se_byp_queue
   logic [BYP_QUEUE_PTR_W-1:0] wr_ptr_r;
   logic [BYP_QUEUE_PTR_W-1:0] rd_ptr_r;
   logic [        COUNT_W-1:0] count_r;
-  logic [        COUNT_W-1:0] rd_total_r;
-  logic [        COUNT_W-1:0] wr_total_r;
-  logic [        COUNT_W-1:0] barrier_r;
-  logic                       barrier_valid_r;
-  logic [        COUNT_W-1:0] allowed;
-  logic [        COUNT_W-1:0] available;
   logic                       drop;
 
   logic                       out_valid_r;
@@ -110,26 +100,12 @@ module alr_se_byp_queue
   // bit ring
   assign written = run_valid_r ? COUNT_W'(run_count_r) : '0;
 
-  // the mark comes with the regular chunk of the macroblock end, when every bypass bin of the
-  // macroblock is in the ring or in the two run stages
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || drop) begin
-      barrier_valid_r <= 1'b0;
-      barrier_r       <= '0;
-    end else if (i_mark) begin
-      barrier_valid_r <= 1'b1;
-      barrier_r       <= wr_total_r + written + (i_chunk_valid ? COUNT_W'(i_chunk.count) : '0);
-    end else if (i_barrier_release) begin
-      barrier_valid_r <= 1'b0;
-    end
-  end
-
-  assign allowed = barrier_r - rd_total_r;
-  assign available = (barrier_valid_r && allowed < count_r) ? allowed : count_r;
-
+  // Bins of the next macroblock may leave before the verdict on the one in front. The coder
+  // takes them only after their own regular bins, which wait behind the regular barrier, and an
+  // abort drops them on both sides.
   assign load = !out_valid_r || i_byp_ready;
-  assign take = (available > COUNT_W'(BYP_LANES)) ? BYP_LANE_CNT_W'(BYP_LANES)
-                                                   : BYP_LANE_CNT_W'(available);
+  assign take = (count_r > COUNT_W'(BYP_LANES)) ? BYP_LANE_CNT_W'(BYP_LANES)
+                                               : BYP_LANE_CNT_W'(count_r);
 
   always_comb begin
     queue_nxt = queue_r;
@@ -152,21 +128,17 @@ module alr_se_byp_queue
   // pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || drop) begin
-      wr_total_r  <= '0;
-      rd_total_r  <= '0;
       wr_ptr_r    <= '0;
       rd_ptr_r    <= '0;
       count_r     <= '0;
       out_valid_r <= 1'b0;
       out_count_r <= '0;
     end else begin
-      wr_total_r <= wr_total_r + written;
-      wr_ptr_r   <= wr_ptr_r + BYP_QUEUE_PTR_W'(written);
+      wr_ptr_r <= wr_ptr_r + BYP_QUEUE_PTR_W'(written);
       if (load) begin
         out_valid_r <= take != '0;
         out_count_r <= take;
         rd_ptr_r    <= rd_ptr_r + BYP_QUEUE_PTR_W'(take);
-        rd_total_r  <= rd_total_r + COUNT_W'(take);
         count_r     <= count_r + written - COUNT_W'(take);
       end else begin
         count_r <= count_r + written;
@@ -211,11 +183,6 @@ module alr_se_byp_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_chunk_valid |-> 32'(i_chunk.count) <= GEN_BYP)
   else $error("bypass run beyond its width");
-
-  a_barrier_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    barrier_valid_r |-> allowed <= count_r + written)
-  else $error("bypass bin of the next macroblock sent before the verdict");
 
   a_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_byp_valid |-> !$isunknown(

@@ -393,11 +393,12 @@ module tb_cabac;
       end
     end
     for (int i = 0; i < wait_verdict.size(); i++) begin
+      // bypass bins of the next macroblock go on before a commit, as alr_se sends them
       if (!bypass && wait_run[i] && index == wait_reg[i]) check_run_long();
-      if (index == (bypass ? wait_byp[i] : wait_reg[i])) begin
+      if (!bypass && index == wait_reg[i]) begin
         while (verdict_count < wait_verdict[i]) @(posedge clk);
         waited = 1'b1;
-        if (!bypass && verdict_history[wait_verdict[i]-1]) begin
+        if (verdict_history[wait_verdict[i]-1]) begin
           fail($sformatf("verdict %0d of a macroblock below the limit is an abort", wait_verdict[i]
                ));
         end
