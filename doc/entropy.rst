@@ -509,30 +509,31 @@ Timing
 (ASAP7, ``CORNER = WC``) against the 1.876 ns period with 40 ps of clock uncertainty, before
 placement, with the project's ``syn/config.mk`` and ``syn/constraint.sdc``. Ports have 30% of
 the period as input and output delay. The slack of each block is the one that the target
-prints, from the run made after the item register, the registered descriptor credit and the
-corrected held count of the hold were added.
+prints, from the run made on the coder with the snapshot at each macroblock's first group and
+the long-run flag.
 
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +184.4 ps
-Stage 1 window                                ``u_hpc.u_window``          +325.7 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +268.2 ps
-Front                                         ``u_front``                 +973.2 ps
-Bypass merge                                  ``u_merge``                 +306.5 ps
-Low update, terms, reduction and chunk        ``u_low``                   +814.6 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +608.3 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +206.5 ps
+Stage 1 window                                ``u_hpc.u_window``          +308.2 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +277.2 ps
+Front                                         ``u_front``                 +922.4 ps
+Bypass merge                                  ``u_merge``                 +339.1 ps
+Low update, terms, reduction and chunk        ``u_low``                   +786.3 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +521.4 ps
 Bit packer and marks                          ``u_pack``                  +443.8 ps
-Output hold and output FIFO                   ``u_hold``                  +535.1 ps
+Output hold and output FIFO                   ``u_hold``                  +515.4 ps
 Descriptor FIFO                               ``u_desc_fifo``             +456.4 ps
-Regular group FIFO                            ``u_reg_fifo``              +751.2 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +218.3 ps
-Worst, output ports included                                              +184.4 ps
+Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +197.9 ps
+Worst, output ports included                                              +197.9 ps
 ============================================= =========================== ===============
 
-The timing target is met. The netlist has 150,269 cells and 21,365 um2, and the hold RAM maps
-onto eight ``fakeram7_256x32`` macros. The worst path lies in the stage 2 range register. Two
-paths failed in the run before, and both were fixed in the RTL:
+The timing target is met with no failing endpoint. The netlist has 149,620 cells and
+21,302 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs from
+the packer's ``started_r`` to the ``o_busy`` port, and the worst path between registers lies in
+the stage 2 range register (+206.5 ps). Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -541,11 +542,8 @@ paths failed in the run before, and both were fixed in the RTL:
   abort gate of the descriptor push into the credit check of the merge and its busy flag. The
   credit now counts the emit stage's registered descriptor valid.
 
-The hold slack before clock tree synthesis is -8.4 ps, from input ports with 20 ps of minimum
-delay. Placement, routing and the fast corner have not been run on this unit. Earlier runs with
-the limit missed by 297.4 ps and 158.4 ps on ``o_busy``, which then took the verdict and the
-commit of the hold through the same compare. The clock enable now takes those cycles from the
-emit stage's registers.
+The hold slack before clock tree synthesis is -6.6 ps, from input ports with 20 ps of minimum
+delay. Placement, routing and the fast corner have not been run on this unit.
 
 Throughput
 ~~~~~~~~~~
@@ -560,36 +558,42 @@ gate of ``alr_cabac`` is enabled, with the share of the encode time alone in par
 QP                        Frames                                   Enable duty
 ========================= ======================================== ==================
 12                        ``edges_12``                             94.7% (94.7%)
-22                        ``textured_22``, ``bars_22``,            88.8% (88.9%)
+22                        ``textured_22``, ``bars_22``,            87.9% (88.9%)
                           ``alternating_22``
-27                        ``mixed_27``, ``narrow_27``              98.7% (98.7%)
-37                        ``quadrants_37``, ``mandelbrot_37``      80.5% (83.4%)
-51                        ``diagonal_51``                          26.1% (38.8%)
+27                        ``mixed_27``, ``narrow_27``              99.1% (99.1%)
+37                        ``quadrants_37``, ``mandelbrot_37``      80.7% (83.6%)
+51                        ``diagonal_51``                          26.0% (38.2%)
 ========================= ======================================== ==================
 
-At QP 22 the coder takes 3.57 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.54 bins per cycle, so that target is met. The duty target at QP 37
 is missed. ``quadrants_37`` carries 552.4 bins per macroblock and is bound by entropy coding,
-at 3.82 bins per cycle. ``mandelbrot_37`` is bound by the pixel pipeline, and its 78.8 bins per
-macroblock at 2.58 bins per cycle take about 31 clocked cycles of each 64-cycle macroblock
+at 3.77 bins per cycle. ``mandelbrot_37`` is bound by the pixel pipeline, and its 78.8 bins per
+macroblock at 2.53 bins per cycle take about 31 clocked cycles of each 56-cycle macroblock
 interval. To reach 70% with ``quadrants_37`` as it is, ``mandelbrot_37`` would have to be coded
 at more than 7 bins per cycle, while the range coder takes at most four regular bins a cycle
 (three when all four are MPS). Most frames at QP 12 to 27 are bound by entropy coding, so the
-coder is clocked for most of their window.
+coder is clocked for most of their window. A clocked cycle always takes a step (see Abort,
+idle and clock enable), and most take a transfer from ``alr_se``, so the clocked cycles of a
+frame bound by the pixel pipeline follow the rate at which ``alr_se`` forms the bins of a
+macroblock.
 
 Before the macroblock size limit the same run gave 3.71 bins per cycle at QP 22 and an enable
-duty of 76.4% at QP 37 (85.8% at QP 22). The limit costs throughput in three places. The first
-bins of every macroblock wait until stages 1 and 2 are empty, which leaves stage 2 without a
-group for a few cycles per macroblock and makes the last group of a macroblock short. The clock
-is kept for the verdict of every macroblock above ``MB_LIMIT_SAFE``. Each read of the hold RAM
-is a clocked cycle. While a first version of the hold stopped the packer at every mark until the
-held data had drained, the same run gave 3.09 bins per cycle at QP 22 and 82.7% at QP 37.
+duty of 76.4% at QP 37 (85.8% at QP 22). With the limit, while the first bins of every
+macroblock waited for stages 1 and 2 to empty, it gave 3.52 and 80.9%. Saving the contexts and
+the range at each macroblock's first group recovers only a small part of the difference, which
+lies mostly elsewhere. The clock is kept for the verdict of every awaited macroblock, and the
+output of a macroblock without a verdict is written into the hold RAM and read out after its
+commit, one item per clocked cycle, often after the coder has finished the macroblock's bins.
+While a first version of the hold stopped the packer at every mark until the held data had
+drained, the same run gave 3.09 bins per cycle at QP 22 and 82.7% at QP 37.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes
 at most 8 bypass bins a cycle, the bypass bins of a group being those that follow its regular
-bins. It gives 3.401 regular and terminate bins per coding cycle and 4.042 bins per cycle
-with the bypass bins (291,153 regular and terminate, 63,995 bypass). The test fails when the
-second figure is below 3.
+bins. It gives 3.365 regular and terminate bins per coding cycle and 4.003 bins per cycle
+with the bypass bins (291,153 regular and terminate, 63,995 bypass), where no group reaches past
+the end of a macroblock (3.401 and 4.042 while groups could). The test fails when the second
+figure is below 3.
 
 Assertions
 ~~~~~~~~~~
@@ -607,8 +611,9 @@ never overflows, that no data item of a macroblock without a commit verdict pass
 that held data is read only after its commit and dropped only before it, that no mark leaves
 before its commit, that an I_PCM macroblock stays below the bit limit, that no verdict,
 descriptor or bit count leaves while an abort is carried out, that the contexts are saved only
-while no context changes, that the packer is restored only between descriptors, and that every
-sample byte stays with its segment through the low update. The properties proved
+outside initialization and restore, that an abort verdict never belongs to a macroblock whose
+verdict ``alr_se`` does not await, that the packer is restored only between descriptors, and
+that every sample byte stays with its segment through the low update. The properties proved
 on stage 3 run as concurrent assertions as well, as listed under Proved properties in
 simulation.
 
@@ -660,7 +665,10 @@ slice 8 a run of about 8,700 bits becomes final in the first bins of a macrobloc
 passes ``MB_LIMIT_BITS``, so more than 1,000 bytes are in the hold when it is aborted and
 dropped (design review case 20). In slice 9 a run of about 17,500 bits becomes final in a
 macroblock of a few bins, which passes ``MB_FINAL_LIMIT`` and is aborted, and whose I_PCM form
-then releases the whole run through the hold.
+then releases the whole run through the hold. The top-level tests have no such case. Their bins
+come from the encoder's decisions on pixel frames, which cannot be steered bin by bin, and a run
+of thousands of outstanding bits needs low to stay within ``512 - range`` and 512 through every
+one of those renormalizations, which no test content is known to do.
 
 The range coder has its own testbench, ``dv/unit/cabac_hpc/tb_cabac_hpc.sv``, which checks every
 result of stages 1 and 2 against ``hpc_ref``, a C coder written from clauses 9.3.4.2 and
