@@ -530,8 +530,10 @@ Timing
 ------
 
 ``make synth SYN_UNIT=se`` maps the whole unit onto ASAP7 and times it at the slow corner before
-placement. The worst setup slack is +191.5 ps, on the clock enable ``o_busy``, from the bypass
-queue's ``run_count_r`` through the room check of the generator. The worst register-to-register
-path has +220.7 ps, from the reader's item register through the first preparation stage into
-``one_attr_r``. No endpoint fails. The item FIFO is two FIFOs of half the width that move
+placement. The worst setup slack is +147.4 ps, on the clock enable ``o_busy``, from the
+generator's level list ``list_r``. The worst register-to-register path has +220.7 ps, from the
+reader's item register through the first preparation stage into ``one_attr_r``. No endpoint
+fails. The netlist has 518,037 cells and 69,247 um2. Before the bypass barrier was removed and
+the long-run flag added, the worst slack was +191.5 ps, on ``o_busy`` from the bypass queue's
+``run_count_r`` through the room check of the generator. The item FIFO is two FIFOs of half the width that move
 together, because the flow refuses an inferred array above 4,096 bits.
