@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported only faults they could show. A second
 reading of the plan and the requirements added cases 11 to 16, and case 17 came from the loop
-measurements. The table keeps each failing case, its severity, the fix (or the reason for none) and
+measurements. Cases 18 to 22 came from a review of the revised loop, duty and measurement plan,
+in which the loop returned to probability-based reconstruction. The table keeps each failing case, its severity, the fix (or the reason for none) and
 the test or run that covers it. A row whose test does not exist yet is also in the known-issues list
 of the README.
 
@@ -125,7 +126,8 @@ of the README.
        A bound on levels in the quantizer was measured first and not adopted, because it lost
        2.8 dB against the exhaustive search at QP 12 and could not be proved on the coder's
        per-bin bounds. ``alr_se`` may send a macroblock of weight ``2 R + B`` up to 1,600
-       without waiting for its verdict, which ``make bound`` proves safe.
+       without waiting for its verdict, which ``make bound`` proves safe, unless it ends while
+       the coder holds an outstanding run of 8,192 bits or more (see case 20).
      - ``model_ffmpeg.pcm`` (noise at QP 0 to 22, I_PCM first, in the middle and last in a
        slice, every macroblock converted, decoded by ffmpeg and recounted by a second coder),
        ``model_ffmpeg.cap_limit`` (capped noise at QP 0 to 18) and ``model_ffmpeg.bound``.
@@ -151,14 +153,62 @@ of the README.
        slots suffice and a push never loses a report.
      - The report retention test of alr_regs.
    * - 17
-     - Restarting reconstruction only once a later candidate's cost is known costs about 30
-       cycles per round trip, so an unpaired Intra 8x8 macroblock whose fourth candidate wins
-       every block cannot meet 96 cycles.
+     - Restarting reconstruction only once a later candidate's cost is known cost about 30
+       cycles per round trip at the first latencies, so an unpaired Intra 8x8 macroblock whose
+       fourth candidate wins every block could not meet 96 cycles.
      - high
-     - Every candidate enters reconstruction as soon as its prediction is ready, and the
-       decision names the winning rank. ``alr_rec`` keeps only the winner's results, so a
-       losing run writes nothing. This departs from the probability-based reconstruction of the
-       4320p60 H.264/AVC intra-frame encoder chip paper, Section II, which reconstructs a later
-       candidate only when its cost is lower.
-     - ``loop.default`` (winners at every rank, dropped runs), the ``fd_sched`` proofs and
-       ``top.perf``.
+     - Reconstruction is probability based, as in the 4320p60 H.264/AVC intra-frame encoder
+       chip paper, Section II. Candidate 0 enters ``alr_rec`` as soon as it is predicted, and a
+       later candidate only when its cost is strictly lower than every earlier one, as a
+       restart in the cycle after that cost. The latencies were cut instead (case 18). An
+       earlier build that reconstructed every candidate and kept the winner was withdrawn.
+     - ``loop.schedule`` (every run checked against the model's costs), the ``fd_sched``
+       proofs (``restart`` task) and ``top.perf``.
+   * - 18
+     - At the latencies of the first restarting loop (candidate i predicted at S + 5 + i, its
+       cost 7 cycles later, 16 cycles from entry into ``alr_rec`` to the commit report) the
+       fourth candidate's round trip after three restarts is 32 cycles, so an Intra 8x8
+       macroblock between two Intra 16x16 ones takes about 128 cycles.
+     - high
+     - The fine decision manual states a = 5, c = 4 and r = 8, so a + c + r = 17 and the
+       fourth candidate's round trip is 21 cycles, and derives every row of the loop budget
+       from them, the Intra 16x16 path to its right column (23 cycles) included.
+     - ``loop.schedule`` measures each budget row; ``top.targets`` enforces 96 and 64 over the
+       throughput list.
+   * - 19
+     - If the scheduler treated (k-1).3 as a dependency of k.0, every Intra 8x8 macroblock would
+       run its four round trips in series. Block 0 of an Intra 8x8 macroblock reads only the
+       right column of (k-1).1.
+     - medium
+     - Readiness is kept per 8x8 block with the exact neighbours of each block and type.
+     - ``loop.schedule`` checks on four Intra 8x8 frames that k.0 enters ``alr_rec`` before
+       (k-1).3 commits.
+   * - 20
+     - A withdrawn macroblock whose outstanding run and first bytes had already left stage 3
+       would leave its partial bytes in the stream, followed by the same run again and the
+       I_PCM macroblock. A macroblock that ``alr_se`` sent on without waiting could also be
+       aborted when a long run became final inside it, dropping the next macroblock.
+     - high
+     - Every output byte since a macroblock's start is held until its verdict, in a hold sized
+       for ``MB_FINAL_LIMIT`` (3,200 bits plus the ``MB_RUN_SAFE`` run of 12,800 bits).
+       ``alr_se`` waits for the verdict of every macroblock that ends while the coder holds a
+       run of 8,192 bits or more, so a macroblock sent on without its verdict is never aborted.
+     - Slices 8 and 9 of the coder unit test (``cabac.stall``, ``cabac.stream``,
+       ``cabac.slow``), bit exact against the unit's C coder. No top-level case builds such a
+       run, because pixel content cannot steer the bins (entropy coding manual).
+   * - 21
+     - A flop-weighted duty falls whenever rarely loaded flops get a gate of their own, so a
+       coder clocked in every cycle could score about 57%.
+     - high
+     - Duty and enabled cycles count the cycles in which any gate of the unit is on.
+       Flop-weighted figures per gate are for information only.
+     - ``top.perf`` prints the unit figures, ``top.targets`` checks them.
+   * - 22
+     - A content list of every pattern the tests use would take in frames 64 pixels or one
+       macroblock wide, which are bound by the read port or the dependency chain, and would
+       grow with every new test.
+     - medium
+     - The verification manual names the throughput list before figures are taken: 16
+       contents at 256x32, each at QP 12, 22, 27, 37 and 51. Narrow frames stay in the
+       correctness tests and print their figures named by their bound.
+     - ``top.perf`` and ``top.targets`` over that list.
