@@ -4,7 +4,9 @@ module fv_onebin
 #(
     parameter int unsigned REG_FIFO_DEPTH  = 8,
     parameter int unsigned BYP_FIFO_DEPTH  = 8,
-    parameter int unsigned DESC_FIFO_DEPTH = 8
+    parameter int unsigned DESC_FIFO_DEPTH = 8,
+    parameter int unsigned CONTEXTS        = CTX_COUNT,
+    parameter bit          FREE_INIT       = 1'b0
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -125,7 +127,10 @@ module fv_onebin
       .o_busy       (seq_busy)
   );
 
-  fv_onebin_ctx u_ctx (
+  fv_onebin_ctx #(
+      .CONTEXTS (CONTEXTS),
+      .FREE_INIT(FREE_INIT)
+  ) u_ctx (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),

@@ -1,7 +1,10 @@
 module fv_onebin_ctx
   import alr_pkg::*;
   import fv_onebin_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS  = CTX_COUNT,
+    parameter bit          FREE_INIT = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
@@ -19,7 +22,7 @@ module fv_onebin_ctx
   localparam int unsigned PRODUCT_W = 15;
   localparam int unsigned PRE_W = 11;
 
-  ctx_state_t [        CTX_COUNT-1:0]              ctx_r;
+  ctx_state_t [         CONTEXTS-1:0]              ctx_r;
 
   // slice start initialisation
   logic                                            init_busy_r;
@@ -57,7 +60,9 @@ module fv_onebin_ctx
   always_comb begin
     init_busy_nxt = init_busy_r;
     init_row_nxt  = init_row_r;
-    if (start) begin
+    if (FREE_INIT) begin
+      init_busy_nxt = 1'b0;
+    end else if (start) begin
       init_busy_nxt = 1'b1;
       init_row_nxt  = '0;
     end else if (init_busy_r) begin
@@ -76,7 +81,7 @@ module fv_onebin_ctx
       init_busy_r <= init_busy_nxt;
       init_row_r  <= init_row_nxt;
       rom_valid_r <= init_busy_r;
-      init_done_r <= rom_valid_r && (32'(rom_row_r) == INIT_ROWS - 1);
+      init_done_r <= FREE_INIT ? start : rom_valid_r && (32'(rom_row_r) == INIT_ROWS - 1);
     end
   end
 
@@ -148,9 +153,10 @@ module fv_onebin_ctx
     end
   end
 
-  // no reset: every context is written by the slice start before its first bin
+  // No reset, because every context is written by the slice start before its first bin. With
+  // FREE_INIT the slice start keeps the contexts, which then start free.
   always_ff @(posedge i_clk) begin
-    for (int unsigned index = 0; index < CTX_COUNT; index++) begin
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
       if (rom_valid_r && (32'(rom_row_r) == index / INIT_ROW_CONTEXTS)) begin
         ctx_r[index] <= init_state[index%INIT_ROW_CONTEXTS];
       end else if (bin_step && (32'(i_op.ctx) == index)) begin

@@ -1,0 +1,13 @@
+-f rtl/cabac/files.f
+dv/formal/cabac/ref/fv_onebin_pkg.sv
+dv/formal/cabac/ref/fv_onebin_lps_rom.sv
+dv/formal/cabac/ref/fv_onebin_lps.sv
+dv/formal/cabac/ref/fv_onebin_ctx.sv
+dv/formal/cabac/ref/fv_onebin_seq.sv
+dv/formal/cabac/ref/fv_onebin_arith.sv
+dv/formal/cabac/ref/fv_onebin_pack.sv
+dv/formal/cabac/ref/fv_onebin.sv
+dv/formal/cabac/fv_cabac_feed.sv
+dv/formal/cabac/fv_cabac_watch.sv
+dv/formal/cabac/fv_cabac_miter.sv
+dv/unit/cabac_miter/tb_cabac_miter.sv
