@@ -22,6 +22,7 @@ module tb_cabac_miter;
   logic        [BYP_LANE_CNT_W-1:0]      ref_byp_group;
   int                                    slices;
   int                                    longest;
+  int                                    longest_core;
   longint                                bits;
   longint                                seen;
 
@@ -81,16 +82,19 @@ module tb_cabac_miter;
     end
     void'($urandom($urandom));
     longest = 0;
+    longest_core = 0;
     bits    = 0;
     seen    = 0;
     draw_slice();
     for (int count = 0; count < slices; count++) begin
       int cycle;
+      int core_cycles;
       @(negedge clk);
       u_miter.first_r = 1'b1;
       draw_slice();
       @(negedge clk);
       cycle = 0;
+      core_cycles = 0;
       while (!(u_miter.core_ended && u_miter.ref_ended) && (cycle < DEADLINE + 4)) begin
         core_group     = REG_LANE_CNT_W'($urandom_range(1, REG_LANES));
         core_byp_group = BYP_LANE_CNT_W'($urandom_range(1, BYP_LANES));
@@ -98,16 +102,22 @@ module tb_cabac_miter;
         ref_byp_group  = BYP_LANE_CNT_W'($urandom_range(1, BYP_LANES));
         @(negedge clk);
         cycle++;
+        if (!u_miter.core_ended && !u_miter.u_core.u_hpc.u_ctx.o_init_busy) begin
+          core_cycles++;
+        end
       end
       if (!(u_miter.core_ended && u_miter.ref_ended)) begin
         $fatal(1, "slice %0d did not end", count);
       end
       longest = (cycle > longest) ? cycle : longest;
+      longest_core = (core_cycles > longest_core) ? core_cycles : longest_core;
       bits += longint'(u_miter.core_stream_bits);
       seen += longint'(u_miter.core_seen);
     end
     $display("%0d slices, %0d stream bits, %0d followed bits seen, longest slice %0d cycles",
              slices, bits, seen, longest);
+    $display("longest slice of the four-bin coder without its context initialization %0d cycles",
+             longest_core);
     $display("TEST PASSED");
     $finish;
   end
