@@ -100,20 +100,19 @@ module fv_cabac_low_sva
 (
     input logic     i_clk,
     input logic     i_rst_n,
-    input logic     i_flush,
-    input logic     i_seg_valid,
+    input logic     i_drop,
+    input logic     i_terms_valid,
+    input terms_t   i_terms,
     input segment_t i_seg
 );
 
 `ifndef SYNTHESIS
-  positions_t position;
-  adds_t      adds;
-  logic       products_ok;
+  adds_t adds;
+  logic  products_ok;
 
-  // each run placed as its product against the adds of its bins
+  // each run term of the terms stage against the adds of the run's bins
   always_comb begin
     wide_t partial_sum;
-    position    = positions(i_seg);
     adds        = segment_adds(i_seg);
     products_ok = 1'b1;
     for (int run = 0; run < SEG_RUNS; run++) begin
@@ -124,14 +123,14 @@ module fv_cabac_low_sva
                                        << adds.place[run*(SEG_BYPASS+1)+bin]);
         end
       end
-      products_ok &= (wide_t'(run_value(i_seg, run)) << position[run]) == partial_sum;
+      products_ok &= (wide_t'(i_terms.run_value[run]) << i_terms.position[run]) == partial_sum;
     end
   end
 
   a_run_product :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_seg_valid && (i_seg.kind == SEG_BINS) |-> products_ok)
-  else $error("run product differs from the sum of its partial products");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_drop)
+    i_terms_valid && (i_terms.kind == SEG_BINS) |-> products_ok)
+  else $error("run term differs from the sum of the partial products of its bins");
 `endif
 
 endmodule
@@ -151,9 +150,10 @@ bind alr_cabac_pack fv_cabac_pack_sva u_pack_sva (
 );
 
 bind alr_cabac_low fv_cabac_low_sva u_low_sva (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_flush    (i_flush),
-    .i_seg_valid(i_seg_valid),
-    .i_seg      (i_seg)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_drop       (drop),
+    .i_terms_valid(terms_valid_r),
+    .i_terms      (terms_r),
+    .i_seg        (shadow_terms_seg_r)
 );
