@@ -629,14 +629,16 @@ Formal proofs
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
 ``SYNTHESIS`` defined, so they never see the shadow logic of the concurrent assertions. The
-harnesses of the range coder, of the low update and of the packer tie the abort inputs (``i_mb_start``,
+harnesses of the range coder and of the low update tie the abort inputs (``i_mb_start``,
 ``i_restore``, ``i_reinit``, ``i_snap`` and ``i_restore_low``) inactive, so these proofs cover
 the coder without aborts and I_PCM samples. ``cabac_outstanding`` reads the emit stage with its
-abort logic, and its bound also covers the saved outstanding run. The
+abort logic, and its bound also covers the saved outstanding run. ``cabac_pack_bit`` drives the
+packer's restore input and the alignment in front of I_PCM samples freely. The
 times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
-while other work kept the machine's load average between 7 and 20 on its 8 cores.
+while other work kept the machine's load average between 7 and 20 on its 8 cores, and
+``cabac_pack_bit`` and ``cabac_low_product`` while it was between 20 and 30.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -704,15 +706,27 @@ Job                                     Property, engine and depth              
                                         256 to 510 and its outstanding count below the
                                         events of the slice. Induction of depth 6 and
                                         a bounded check of depth 40, smtbmc yices
-``cabac/open/cabac_pack_bit``           ``alr_cabac_pack`` with any descriptors and any open  
-                                        stalls of its output. One bit of the slice, at  266 s
-                                        a place chosen freely, leaves in that place in
-                                        the bytes with its value, or as a 0 of the
-                                        padding after the last bit, and the slice ends
-                                        on a byte boundary less than 8 bits after its
-                                        last bit. Runs of fewer than 1,000 bits and
-                                        slices of fewer than 3,000 bits. Induction of
-                                        depth 2, smtbmc bitwuzla
+``cabac/cabac_pack_bit``                ``alr_cabac_pack`` with any descriptors, any    proved,
+                                        stalls of its output, any alignment and any     353 s
+                                        restore between descriptors. One bit of the
+                                        slice, at a place chosen freely, leaves in that
+                                        place in the bytes with its value, or as a 0 of
+                                        the padding after the last bit or in front of
+                                        an aligned descriptor, and the slice ends on a
+                                        byte boundary less than 8 bits after its last
+                                        bit. Runs of fewer than 1,000 bits and slices
+                                        of fewer than 3,000 bits. Induction of depth 2,
+                                        smtbmc bitwuzla
+``cabac/cabac_low_product``             Every run product of the terms stage, range     proved,
+                                        times bins, equals the sum of its partial       28 s
+                                        products, and every partial product is the add
+                                        of its bin in the bin-serial update, with the
+                                        bin's value and at the run's position plus the
+                                        bin's index. No state, one step, smtbmc
+                                        bitwuzla
+``cabac/open/cabac_miter``              ``alr_cabac`` against the one-bin coder on one  open
+                                        slice of up to 12 bins, see Coder miter.
+                                        Bounded check, abc bmc3
 ======================================= =============================================== ==========
 
 The packer proof follows a single bit of the slice, so that no stream has to be stored. The
@@ -725,6 +739,17 @@ followed bit where the counts place it, and a descriptor in progress holds it to
 runs and slices keep the counters of the harness at 12 bits. A run with the counters at 40 bits
 and runs up to 2^33 - 2 bits had not finished after 9 minutes. With the lead bit of every
 descriptor inverted in a copy of the packer, the job fails at the followed bit.
+
+An aligned descriptor places its first bit at the next multiple of 8 in the harness's count, and
+the bits skipped are 0s. While such a descriptor waits for its padding byte, the padding still
+owed counts with the bits not yet taken, and the followed bit, when it lies in the padding, is a
+0. A restore is allowed whenever the packer is between descriptors and none is offered, as in
+``alr_cabac``. The harness saves its bit counts and what it knows of the followed bit whenever
+the packer saves its accumulator, that is at every mark and at the slice tokens, and returns to
+them on a restore, because the hold drops the bytes given since the mark. The invariants tie the
+packer's saved accumulator to the saved counts in the same way as the live one. Before the
+alignment and the restore were added to the harness, the induction failed at step 2, because
+an unreachable state with a pending alignment was not excluded.
 
 The bypass-order proof marks one bypass bin, chosen freely once per trace, with the value 1 and
 gives every other bypass bin the value 0. The merge never looks at bin values, so a bin taken
@@ -760,9 +785,13 @@ and the chunk to low shifted by the segment plus the carry-save pair. ``cabac_lo
 that this equals the sum of the shifted low and the nine terms. ``cabac_low_serial`` shows that
 the bin-serial update equals the sum of the shifted low, the addends and every bypass bin's
 value at the positions of the terms stage, and ``cabac_low_place`` that those positions are the
-shifts that follow each bin in the standard's order. A run product is the sum of its partial
-products, so the two sums hold the same words, and ``cabac_low_run`` checks the product against
-the bins of the run coded one at a time. Low and the chunk after every segment therefore equal
+shifts that follow each bin in the standard's order. ``cabac_low_product`` proves that each run
+product is the sum of its partial products, each the range moved up by the index of a bin of
+value 1, and that these are the adds of the run's bins at the run's position plus their index.
+The run's term, its product moved up by the run's position, is therefore the sum of the adds of
+its bins, since moving a sum up by some places moves each of its words, modulo 2^46. The two
+sums hold the same words, and ``cabac_low_run`` also checks the product against the bins of the
+run coded one at a time. Low and the chunk after every segment therefore equal
 the bin-serial update of clauses 9.3.4.2 and 9.3.4.4, with the flush of a terminate bin as two
 more shifts.
 
@@ -831,16 +860,28 @@ Job                               Concurrent assertions                    Left 
 ``cabac_hpc/cabac_hpc_miter``     None                                     A cover trace, not a property
 ``cabac/onebin_arith``            None                                     The one-bin reference coder, which
                                                                            is not part of the design
-``cabac/open/cabac_pack_bit``     ``alr_cabac_pack``: ``a_acc_clean`` and  The followed bit and the counts of
-                                  ``a_tail_length``                        the harness. In simulation ``cabac``
-                                                                           compares every byte with
-                                                                           ``cabac_ref`` instead
+``cabac/cabac_pack_bit``          ``alr_cabac_pack``: ``a_acc_clean``,     The followed bit and the counts of
+                                  ``a_tail_length`` and                    the harness. The simulation queues
+                                  ``a_restore_between``.                   every bit of every descriptor
+                                  ``fv_cabac_pack_sva``, bound into the    instead
+                                  packer by the ``cabac`` testbench:
+                                  ``a_pack_stream`` and
+                                  ``a_pack_slice_end``
+``cabac/cabac_low_product``       ``fv_cabac_low_sva``, bound into the low None. The simulation checks the
+                                  update by the ``cabac`` testbench:       product at the run's position
+                                  ``a_run_product``                        against the sum of the adds of its
+                                                                           bins on every segment
+``cabac/cabac_miter``             ``tb_cabac_miter``: ``a_miter_bit``,     The free contexts. The simulation
+                                  ``a_miter_slice``, ``a_miter_mb_bits``,  runs the design's own
+                                  ``a_miter_deadline`` and                 initialization instead
+                                  ``a_miter_commit``
 ================================= ======================================== ====================================
 
 Every new group was run once against a fault applied to a copy of the tree, never to the tree
-itself, with ``cabac.stall``. In the copies with an order fault the testbench's own bypass-order
-check was turned off, because it reports the same segment first. Where several assertions are
-named, the run was repeated with ``+verilator+error+limit+20`` to see all of them.
+itself, with ``cabac.stall``, and the miter's assertions with ``cabac_miter``. In the copies with
+an order fault the testbench's own bypass-order check was turned off, because it reports the same
+segment first. Where several assertions are named, the run was repeated with
+``+verilator+error+limit+20`` to see all of them.
 ``a_shift_limit`` and ``a_slice_events`` were not faulted. A wrong shift meets ``a_shift_bound``
 in ``alr_cabac_low`` first, and a slice of 2^33 - 8 events cannot be simulated.
 
@@ -858,94 +899,87 @@ New bypass group placed one bin late         ``a_buffer_clean`` and ``a_buffer_s
 Range register of stage 2 started at 511     ``a_result_range``
 Result count raised by 4                     ``a_coded_count``
 Total shift without the lead run             ``a_terms``
-Run value from bins shifted by one           ``a_terms``
+Run value from bins shifted by one           ``a_terms`` and ``a_run_product``, then
+                                             ``a_low_serial`` and ``a_chunk_serial``
+Lead bit of every descriptor inverted        ``a_pack_stream``
+Same fault, with ``cabac_miter``             ``a_miter_bit``
 Majority term of the three-to-two adder cut  ``a_tree``
 Carry between the halves of the add dropped  ``a_split_add``
 Bit 0 of low cleared                         ``a_low_serial``
 Carry out of the low update dropped          ``a_chunk_serial``
 ============================================ ============================================================
 
-Proofs that have not closed
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Coder miter
+~~~~~~~~~~~
 
-The 12-bin miter of the four-bin coder against the one-bin coder and the check of the emit stage
-with the packer against the standard's bit output are built but have not reached their depth.
-Their jobs are kept under ``dv/formal/cabac/open`` and are not part of ``make formal``, so stage
-3 as a whole is checked against the standard only by simulation, in ``cabac`` and the top-level
-tests. Of stage 3 the merge, the low update and the packer are proved alone. The one-bin coder
-that ``alr_cabac`` replaced is kept under ``dv/formal/cabac/ref`` as the reference.
+``cabac_miter`` runs ``alr_cabac`` itself against the one-bin coder ``fv_onebin`` of
+``dv/formal/cabac/ref``, so the glue between the stages (input FIFOs, front, coded FIFO and token
+order, the merge credit, descriptor FIFO, item register and hold) is the design's. The coder is
+built with 8 contexts, input FIFOs of 2 groups, a descriptor FIFO of 8 and a hold of 16 words.
+Both coders get the same slice of 1 to 12 bins. Each bin is a regular, bypass or terminate bin,
+except that the first is a regular bin and the last is the terminate bin of value 1 that closes
+the last macroblock. Any other regular or terminate bin may close a macroblock. A driver for each
+coder (``fv_cabac_feed``) offers the slice on both channels in groups whose sizes are chosen
+freely in every cycle and held until taken. The output channels are always ready.
 
-The miter ``fv_cabac_join`` codes one slice of 1 to 12 bins over 8 contexts. Any bin can be a
-regular, bypass or terminate bin, except that the first is a regular bin and the last is the
-terminate bin of value 1, and any bin can end a macroblock. The results of stage 2 and the
-bypass bins arrive in groups of any size. The miter compares every byte, the number of bytes,
-the bin count of the slice and the bits of every macroblock, and both coders must have finished
-the slice by cycle 28 after the reset. It joins the parts that are proved alone instead of
-proving them again:
+One module is replaced. ``fv_cabac_ctx_free`` takes the place of ``alr_cabac_hpc_ctx`` and keeps
+the contexts through the slice start, and the one-bin coder is built with ``FREE_INIT``, so both
+coders start from the same free contexts instead of an initialization walk of 30 cycles. The
+initialization is checked by the ``cabac_hpc`` testbench, which compares a checksum of the
+contexts at every slice end, and by the Verilator run below.
 
-* Stage 2 results are taken bin for bin from the range stage of the one-bin coder, which
-  ``cabac_hpc_contexts`` and ``cabac_hpc_update`` prove ``alr_cabac_hpc`` to equal.
-* ``fv_cabac_low_spec`` takes the place of ``alr_cabac_low`` and codes each segment bin by bin
-  in the order of the standard, which the low-update proofs tie the design's low and chunk to.
-* The merge, the emit stage, the descriptor FIFO and the packer are the design's, connected as
-  in ``alr_cabac``.
-* No slice start reaches the context memory. The contexts are free after the reset, and
-  ``fv_cabac_init_free`` replaces the generated table so that the unused initialization drops
-  out of the model.
+A place in the stream is chosen freely, and the bit there must be the same in the bytes of both
+coders (``fv_cabac_watch`` follows it). Once both slices have ended, the number of stream bits,
+the bin count of the slice and the number of macroblock bit counts must agree, and so must the
+bit count and address of one freely chosen macroblock. No macroblock may be aborted.
 
-``fv_cabac_emit_pack`` drives the emit stage, a descriptor FIFO and the packer with chunks and
-compares the bytes of the slice with the stream read as one binary number. Each chunk shifts
-that number by the segment's new bits and is added to it, so its top bit carries into the bits
-already there, and the flush appends the stop bit. The chunks are free except for one rule of
-the arithmetic coder. The code interval only shrinks, so the stream as it stands at any time
-can later grow by at most one unit of its last bit, and the harness keeps that bound. Without
-the rule the solver produced two carries into one run of outstanding bits, which no coder can
-give.
+The first byte of the four-bin coder leaves about 18 cycles after the reset at the earliest,
+and a slice took up to 53 cycles in the Verilator run below. The bounded check passes
+step 19 but has not finished step 20, the first step at which a followed bit can be compared, so
+the job is kept under ``dv/formal/cabac/open`` and is not part of ``make formal``. The
+requirement of a miter over 12 bins is not met.
 
-================================ ================ ==================================================
-Job                              Engine           Best result
-================================ ================ ==================================================
-``open/cabac_join``, bmc         smtbmc yices     No failure through step 11 after 5 min 40 s.
-                                                  Step 12 had not finished 11 min later
-``open/cabac_join``, bmc         abc bmc3         Frame 11 after 83 s. Frame 12 had not finished
-                                                  5 min later
-``open/cabac_join``, bmc with 4  smtbmc yices     No failure through step 11 after 72 s. Step 12
-bins and cycle 18                                 had not finished 5 min later
-``open/cabac_emit_pack``, bmc    smtbmc bitwuzla  No failure through step 8 after 21 s. Step 9,
-                                                  the first at which a slice can end, had not
-                                                  finished 5 min later
-================================ ================ ==================================================
+=========================== ================ ======================================================
+Run                         Engine           Result
+=========================== ================ ======================================================
+Depth 20                    abc bmc3         No failure, 139 s, of which 2 min went to reading the
+                                             design and writing the AIG
+Depth 24                    abc bmc3         Frame 19 after 6 min 4 s, frame 20 not finished 9 min
+                                             later
+Depth 30, groups of 4       abc bmc3         Frame 19 after 98 s of solver time, stopped 90 s later
+entries and 8 bypass bins                    without frame 20
+Cover of the end of a       smtbmc yices     Reached step 17 after 1 min 24 s, stopped 1 min later
+12-bin slice                                 during step 17
+=========================== ================ ======================================================
 
-With smtbmc boolector the miter did not finish step 12 and ``open/cabac_emit_pack`` did not
-finish step 9 within 5 minutes either. Other work kept the machine's load average between 10 and
-12 on its 8 cores during the last of these runs, so the times vary with the load. A first form
-of the miter with ``alr_cabac_hpc`` itself in place of the reference's results, its contexts tied
-to the reference's, did not finish step 12 in 4 minutes either. Its cover reached the end of a
-12-bin slice at step 21 after 2 min 28 s. Every job stalls at the first step in which a byte can
-be compared, where the solver has to show that bits placed by shifts of data-dependent length
-are the reference's bits. Closing the jobs needs induction invariants that tie the emit stage's
-head and run of ones to the outstanding count of clause 9.3.4.2, as ``cabac_pack_bit`` ties the
-packer's accumulator to its bit counts, so that each step is checked alone.
+Other work kept the machine's load average between 20 and 30 on its 8 cores during these runs,
+so the times vary with the load.
 
-``open/cabac_pack_bit`` passed by induction in 266 s on the packer before the macroblock abort
-and the I_PCM byte path were added. On the present packer, with its restore input tied
-inactive, the base case passes and the induction fails at step 2 on the followed-bit assertion,
-so the job is kept under ``open`` and is not part of ``make formal`` until its invariants cover
-the packer's new state.
+Every form of the miter stalls a few steps after the first byte can be compared, where the solver
+has to show that bits placed by shifts of data-dependent length are the one-bin coder's bits.
+Stand-ins for stages 1 and 2 (the one-bin procedure of ``cabac_hpc_update`` applied to each
+group) and for the low update (the bin-serial update) did not help. With them, frame 16 took
+12 s of solver time and frame 17 had not finished 2 minutes later. Closing the miter needs induction invariants that tie the
+emit stage's head and run of ones to the outstanding count of the one-bin coder, as
+``cabac_pack_bit`` ties the packer's accumulator to its bit counts, so that each step is checked
+alone. These have not been written. ``open/cabac_emit_pack``, which compares the emit stage and the
+packer with the stream read as one binary number, is kept as the start of that proof. Each chunk
+shifts that number by the segment's new bits and is added to it, so its top bit carries into the
+bits already there, and the flush appends the stop bit. The chunks are free except for one rule
+of the arithmetic coder. The code interval only shrinks, so the stream as it stands at any time
+can later grow by at most one unit of its last bit, and the harness keeps that bound. It reached
+step 8 with smtbmc bitwuzla on the emit stage before the macroblock size limit and has not been
+run since.
 
-The miter also runs in Verilator on random slices, with its assumptions and assertions as
-immediate checks, from the repository root:
-
-.. code-block:: sh
-
-   verilator --binary --assert -DFORMAL -DSYNTHESIS -Wno-fatal --Mdir build/tb_cabac_join \
-       --top-module tb_cabac_join -f dv/formal/cabac/open/join.f
-   build/tb_cabac_join/Vtb_cabac_join
-
-A run of 20,000 slices compared 45,758 bytes and 49,517 macroblock bit counts without a failure,
-and the longest slice took 24 cycles. The same run against a copy of ``alr_cabac_emit`` whose
-first bit of the slice is never dropped fails within the first two slices. This is a simulation
-with random inputs and does not replace the bounded check.
+The ``cabac_miter`` testbench (``dv/unit/cabac_miter``) runs the same harness in Verilator with
+the design's own stages 1 and 2, context memory, initialization and low update, a SliceQP drawn
+from 0 to 51 for each slice and random group sizes on both coders, with the properties of the
+job as the concurrent assertions ``a_miter_bit``, ``a_miter_slice``, ``a_miter_mb_bits``,
+``a_miter_deadline`` (both slices end within 160 cycles) and ``a_miter_commit``. A run of 4,000
+slices compared 70,696 stream bits, of which the followed bit fell inside the stream in 1,727
+slices. The longest slice took 85 cycles including the 58-cycle initialization of the one-bin
+coder, and the four-bin coder took up to 53 cycles without its own initialization. This is a
+simulation with random inputs and does not replace a proof.
 
 Bitstream writer
 ----------------
