@@ -638,7 +638,8 @@ times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
 while other work kept the machine's load average between 7 and 20 on its 8 cores, and
-``cabac_pack_bit`` and ``cabac_low_product`` while it was between 20 and 30.
+``cabac_pack_bit`` and ``cabac_low_product`` while it was between 20 and 30. In a run of every
+coder job two at a time at a load average of 34, ``cabac_pack_bit`` took 767 s.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
