@@ -679,8 +679,8 @@ Formal proofs
 
 The proofs use immediate assertions over registered history, read with ``FORMAL`` and
 ``SYNTHESIS`` defined, so they never see the shadow logic of the concurrent assertions. The
-harnesses of the range coder and of the low update tie the abort inputs (``i_mb_start``,
-``i_restore``, ``i_reinit``, ``i_snap`` and ``i_restore_low``) inactive, so these proofs cover
+harnesses of the range coder and of the low update tie the abort inputs (``i_restore``,
+``i_reinit``, ``i_snap`` and ``i_restore_low``) inactive, so these proofs cover
 the coder without aborts and I_PCM samples. ``cabac_outstanding`` reads the emit stage with its
 abort logic, and its bound also covers the saved outstanding run. ``cabac_pack_bit`` drives the
 packer's restore input and the alignment in front of I_PCM samples freely. The
@@ -985,10 +985,13 @@ the bin count of the slice and the number of macroblock bit counts must agree, a
 bit count and address of one freely chosen macroblock. No macroblock may be aborted.
 
 The first byte of the four-bin coder leaves about 18 cycles after the reset at the earliest,
-and a slice took up to 53 cycles in the Verilator run below. The bounded check passes
-step 19 but has not finished step 20, the first step at which a followed bit can be compared, so
-the job is kept under ``dv/formal/cabac/open`` and is not part of ``make formal``. The
-requirement of a miter over 12 bins is not met.
+and a slice took up to 30 cycles in the Verilator run below. The bounded check passes
+step 19 but has not finished step 20, about the first step at which a followed bit can be
+compared, so the job is kept under ``dv/formal/cabac/open`` and is not part of ``make formal``.
+The requirement of a miter over 12 bins is not met. The runs below were made before the coder
+saved its contexts at a macroblock's first group instead of draining stages 1 and 2. On the
+coder with that change, frame 18 took 2 min 9 s with the AIG and frame 19 had not finished
+12 min later.
 
 =========================== ================ ======================================================
 Run                         Engine           Result
@@ -1029,8 +1032,9 @@ job as the concurrent assertions ``a_miter_bit``, ``a_miter_slice``, ``a_miter_m
 ``a_miter_deadline`` (both slices end within 160 cycles) and ``a_miter_commit``. A run of 4,000
 slices compared 70,696 stream bits, of which the followed bit fell inside the stream in 1,727
 slices. The longest slice took 85 cycles including the 58-cycle initialization of the one-bin
-coder, and the four-bin coder took up to 53 cycles without its own initialization. This is a
-simulation with random inputs and does not replace a proof.
+coder, and the four-bin coder took up to 30 cycles without its own initialization (53 cycles
+before it saved its contexts at a macroblock's first group). This is a simulation with random
+inputs and does not replace a proof.
 
 Bitstream writer
 ----------------
