@@ -984,14 +984,13 @@ coders (``fv_cabac_watch`` follows it). Once both slices have ended, the number 
 the bin count of the slice and the number of macroblock bit counts must agree, and so must the
 bit count and address of one freely chosen macroblock. No macroblock may be aborted.
 
-The first byte of the four-bin coder leaves about 18 cycles after the reset at the earliest,
-and a slice took up to 30 cycles in the Verilator run below. The bounded check passes
-step 19 but has not finished step 20, about the first step at which a followed bit can be
-compared, so the job is kept under ``dv/formal/cabac/open`` and is not part of ``make formal``.
-The requirement of a miter over 12 bins is not met. The runs below were made before the coder
-saved its contexts at a macroblock's first group instead of draining stages 1 and 2. On the
-coder with that change, frame 18 took 2 min 9 s with the AIG and frame 19 had not finished
-12 min later.
+Before the coder saved its contexts at a macroblock's first group, its first byte left about 18
+cycles after the reset at the earliest, and the bounded check passed step 19 but did not finish
+step 20, about the first step at which a followed bit can be compared (runs below). On the
+present coder, frame 18 took 2 min 9 s with the AIG and frame 19 had not finished 12 min later,
+and a slice took up to 30 cycles in the Verilator run below. The job is therefore kept under
+``dv/formal/cabac/open`` and is not part of ``make formal``, and the requirement of a miter over
+12 bins is not met.
 
 =========================== ================ ======================================================
 Run                         Engine           Result
