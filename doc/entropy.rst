@@ -688,8 +688,9 @@ times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
 while other work kept the machine's load average between 7 and 20 on its 8 cores, and
-``cabac_pack_bit`` and ``cabac_low_product`` while it was between 20 and 30. In a run of every
-coder job two at a time at a load average of 34, ``cabac_pack_bit`` took 767 s.
+``cabac_pack_bit`` and ``cabac_low_product`` in a run of every coder job two at a time at a load
+average between 13 and 19. In such a run at a load average of 34, ``cabac_pack_bit`` took
+767 s.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -758,7 +759,7 @@ Job                                     Property, engine and depth              
                                         events of the slice. Induction of depth 6 and
                                         a bounded check of depth 40, smtbmc yices
 ``cabac/cabac_pack_bit``                ``alr_cabac_pack`` with any descriptors, any    proved,
-                                        stalls of its output, any alignment and any     353 s
+                                        stalls of its output, any alignment and any     277 s
                                         restore between descriptors. One bit of the
                                         slice, at a place chosen freely, leaves in that
                                         place in the bytes with its value, or as a 0 of
@@ -769,7 +770,7 @@ Job                                     Property, engine and depth              
                                         of fewer than 3,000 bits. Induction of depth 2,
                                         smtbmc bitwuzla
 ``cabac/cabac_low_product``             Every run product of the terms stage, range     proved,
-                                        times bins, equals the sum of its partial       28 s
+                                        times bins, equals the sum of its partial       24 s
                                         products, and every partial product is the add
                                         of its bin in the bin-serial update, with the
                                         bin's value and at the run's position plus the
