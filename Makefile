@@ -95,3 +95,10 @@ synth:
 
 coverage: $(if $(wildcard dv/model/Makefile),model)
 	dv/bin/coverage $(UNIT_TESTS)
+
+# gate-level simulation of synthesized units in Icarus, one at a time
+GLS_UNITS ?= regs nal rc nbr fetch
+
+.PHONY: gls
+gls:
+	dv/bin/gls $(GLS_UNITS)

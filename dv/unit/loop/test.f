@@ -8,3 +8,4 @@ rtl/rec/alr_rec_dc.sv
 rtl/rec/alr_rec.sv
 rtl/common/alr_clk_gate.sv
 dv/unit/loop/tb_loop.sv
+dv/unit/loop/tb_fd_cover.sv

@@ -1,0 +1,44 @@
+module gls_probe #(
+    parameter int unsigned IN_W  = 1,
+    parameter int unsigned OUT_W = 1
+) (
+    input logic             i_clk,
+    input logic [ IN_W-1:0] i_inputs,
+    input logic [OUT_W-1:0] i_outputs
+);
+
+  // values just before each rising edge, as the netlist will see them
+  clocking sample @(posedge i_clk);
+    input i_inputs;
+    input i_outputs;
+  endclocking
+
+  int          file;
+  int unsigned cycles;
+  int unsigned limit;
+
+  initial begin
+    string path;
+    if (!$value$plusargs("gls_vectors=%s", path)) begin
+      $fatal(1, "gls_probe: +gls_vectors not given");
+    end
+    if (!$value$plusargs("gls_cycles=%d", limit)) begin
+      limit = 0;
+    end
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      $fatal(1, "gls_probe: cannot write %s", path);
+    end
+    cycles = 0;
+  end
+
+  always @(sample) begin
+    if (limit == 0 || cycles < limit) begin
+      $fwrite(file, "%h %h\n", sample.i_inputs, sample.i_outputs);
+      cycles <= cycles + 1;
+    end
+  end
+
+  final $fclose(file);
+
+endmodule
