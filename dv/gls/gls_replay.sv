@@ -18,31 +18,31 @@ module gls_replay;
       .control(control)
   );
 
-  integer file;
-  integer cycle;
-  integer checked;
-  integer errors;
-  integer unknown_control;
-  integer unknown_data;
-  integer known_at;
-  integer reset_seen;
-  integer released;
-  integer unknown_at_start;
-  integer bit_index;
+  integer          file;
+  integer          cycle;
+  integer          checked;
+  integer          errors;
+  integer          unknown_control;
+  integer          unknown_data;
+  integer          known_at;
+  integer          reset_seen;
+  integer          released;
+  integer          unknown_at_start;
+  integer          bit_index;
   reg     [1023:0] path;
 
   // apply each vector at the falling edge and compare just before the rising edge
   initial begin
-    clk = 1'b0;
-    inputs = {IN_W{1'b0}};
-    cycle = 0;
-    checked = 0;
-    errors = 0;
-    unknown_control = 0;
-    unknown_data = 0;
-    known_at = -1;
-    reset_seen = 0;
-    released = 0;
+    clk              = 1'b0;
+    inputs           = {IN_W{1'b0}};
+    cycle            = 0;
+    checked          = 0;
+    errors           = 0;
+    unknown_control  = 0;
+    unknown_data     = 0;
+    known_at         = -1;
+    reset_seen       = 0;
+    released         = 0;
     unknown_at_start = -1;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("TEST FAILED: +vectors not given");
@@ -54,7 +54,9 @@ module gls_replay;
       $finish;
     end
 
-    while ($fscanf(file, "%h %h\n", next_inputs, expected) == 2) begin
+    while ($fscanf(
+        file, "%h %h\n", next_inputs, expected
+    ) == 2) begin
       inputs = next_inputs;
       #4;
       if (cycle == 0) begin
@@ -84,12 +86,15 @@ module gls_replay;
 
     $display("gls: %0d of %0d output bits unknown before the first clock edge", unknown_at_start,
              OUT_W);
-    $display("gls: %0d cycles replayed, %0d compared after reset, every control output known from cycle %0d",
-             cycle, checked, known_at);
-    $display("gls: %0d mismatches, %0d cycles with an unknown control output, %0d cycles with unknown data bits",
-             errors, unknown_control, unknown_data);
+    $display(
+        "gls: %0d cycles replayed, %0d compared after reset, every control output known from cycle %0d",
+        cycle, checked, known_at);
+    $display(
+        "gls: %0d mismatches, %0d cycles with an unknown control output, %0d cycles with unknown data bits",
+        errors, unknown_control, unknown_data);
     $display("gls: last outputs %b", outputs);
-    if (checked == 0 || errors != 0 || unknown_control != 0) begin
+    // a netlist with no unknown output before the first edge has an initial value somewhere
+    if (checked == 0 || errors != 0 || unknown_control != 0 || unknown_at_start <= 0) begin
       $display("TEST FAILED");
     end else begin
       $display("TEST PASSED");
@@ -101,9 +106,9 @@ module gls_replay;
     reg control_unknown;
     reg data_unknown;
     begin
-      checked = checked + 1;
+      checked         = checked + 1;
       control_unknown = 1'b0;
-      data_unknown = 1'b0;
+      data_unknown    = 1'b0;
       for (bit_index = 0; bit_index < OUT_W; bit_index = bit_index + 1) begin
         if (outputs[bit_index] === 1'bx || outputs[bit_index] === 1'bz) begin
           if (control[bit_index]) begin

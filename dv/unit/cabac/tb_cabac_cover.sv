@@ -18,10 +18,10 @@ module tb_cabac_cover
     cp_run: coverpoint run {
       bins none = {0};
       bins one = {1};
-      bins short_run = {[2:7]};
-      bins medium_run = {[8:31]};
-      bins long_run = {[32:255]};
-      bins very_long_run = {[256:$]};
+      bins short_run = {[2 : 7]};
+      bins medium_run = {[8 : 31]};
+      bins long_run = {[32 : 255]};
+      bins very_long_run = {[256 : $]};
     }
     x_carry_run: cross cp_carry, cp_run;
   endgroup

@@ -1,12 +1,12 @@
 module tb_cd_cover
   import alr_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input job_t [JOB_SLOTS-1:0] i_jobs,
-    input logic                 i_mb_valid,
-    input logic                 i_mb_ready,
-    input cd_mb_t               i_mb
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input job_t   [JOB_SLOTS-1:0] i_jobs,
+    input logic                   i_mb_valid,
+    input logic                   i_mb_ready,
+    input cd_mb_t                 i_mb
 );
 
   localparam int unsigned AVAILABLE = 1;
@@ -66,16 +66,16 @@ module tb_cd_cover
       bit        last_column;
       bit        first_row;
 
-      address      = int'(i_mb.pos.mb_addr);
-      width        = int'(i_jobs[i_mb.pos.job].width_mbs);
-      first        = address - address % int'(i_jobs[i_mb.pos.job].slice_mbs);
+      address = int'(i_mb.pos.mb_addr);
+      width = int'(i_jobs[i_mb.pos.job].width_mbs);
+      first = address - address % int'(i_jobs[i_mb.pos.job].slice_mbs);
       first_column = i_mb.pos.mb_x == 0;
-      last_column  = int'(i_mb.pos.mb_x) == width - 1;
-      first_row    = i_mb.pos.mb_y == 0;
-      left         = reason(address - 1, first, first_column, i_mb.pos.avail_a);
-      top          = reason(address - width, first, first_row, i_mb.pos.avail_b);
-      top_right    = reason(address - width + 1, first, first_row || last_column, i_mb.pos.avail_c);
-      top_left     = reason(address - width - 1, first, first_row || first_column, i_mb.pos.avail_d);
+      last_column = int'(i_mb.pos.mb_x) == width - 1;
+      first_row = i_mb.pos.mb_y == 0;
+      left = reason(address - 1, first, first_column, i_mb.pos.avail_a);
+      top = reason(address - width, first, first_row, i_mb.pos.avail_b);
+      top_right = reason(address - width + 1, first, first_row || last_column, i_mb.pos.avail_c);
+      top_left = reason(address - width - 1, first, first_row || first_column, i_mb.pos.avail_d);
       neighbour_cover.sample();
     end
   end

@@ -14,23 +14,33 @@ module tb_fd_cover
     input logic     i_info_valid
 );
 
-  int unsigned open_mbs;
-  int unsigned runs       [4][4];
-  logic        slice_first;
-  logic        paired;
-  logic [ 1:0] rank;
-  logic [ 1:0] block;
-  logic        i16;
-  int unsigned block_runs;
+  int unsigned       open_mbs;
+  int unsigned       runs        [4][4];
+  logic              slice_first;
+  logic              paired;
+  logic        [1:0] rank;
+  logic        [1:0] block;
+  int unsigned       block_runs;
 
-  // winning candidate by block and macroblock type, and runs before the commit
+  // winning candidate of an Intra 8x8 block, and the runs before its commit
   covergroup cg_fd_commit;
     cp_rank: coverpoint rank;
     cp_block: coverpoint block;
-    cp_type: coverpoint i16 {bins i8x8 = {1'b0}; bins i16x16 = {1'b1};}
-    cp_runs: coverpoint block_runs {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
-    x_rank_block_type: cross cp_rank, cp_block, cp_type;
+    cp_runs: coverpoint block_runs {
+      bins none = {0};
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+      bins more = {[5 : $]};
+    }
+    x_rank_block: cross cp_rank, cp_block;
     x_rank_runs: cross cp_rank, cp_runs;
+  endgroup
+
+  // the single Intra 16x16 candidate, by quadrant
+  covergroup cg_fd_i16;
+    cp_block: coverpoint block;
   endgroup
 
   // slice starts against the macroblock pair in the loop
@@ -41,6 +51,7 @@ module tb_fd_cover
   endgroup
 
   cg_fd_commit commit_cover = new();
+  cg_fd_i16    i16_cover = new();
   cg_fd_pair   pair_cover = new();
 
   always @(posedge i_clk) begin
@@ -60,15 +71,16 @@ module tb_fd_cover
       open_mbs <= open_mbs + int'(i_mb_valid && i_mb_ready) - int'(i_info_valid);
 
       if (i_blk_valid && i_blk_ready) begin
-        if (i_blk.op == REC_RUN) begin
-          runs[i_blk.tag][i_blk.blk] <= runs[i_blk.tag][i_blk.blk] + 1;
-        end else begin
+        block = i_blk.blk;
+        if (i_blk.i16) begin
+          i16_cover.sample();
+        end else if (i_blk.op == REC_COMMIT) begin
           rank       = i_blk.cand;
-          block      = i_blk.blk;
-          i16        = i_blk.i16;
           block_runs = runs[i_blk.tag][i_blk.blk];
           commit_cover.sample();
           runs[i_blk.tag][i_blk.blk] <= 0;
+        end else begin
+          runs[i_blk.tag][i_blk.blk] <= runs[i_blk.tag][i_blk.blk] + 1;
         end
       end
     end

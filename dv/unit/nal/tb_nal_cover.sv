@@ -40,10 +40,7 @@ module tb_nal_cover (
   // cabac_zero_word padding per frame
   covergroup cg_nal_padding;
     cp_words: coverpoint words {
-      bins none = {0};
-      bins one = {1};
-      bins few = {[2:15]};
-      bins many = {[16:$]};
+      bins none = {0}; bins one = {1}; bins few = {[2 : 15]}; bins many = {[16 : $]};
     }
   endgroup
 

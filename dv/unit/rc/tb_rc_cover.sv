@@ -1,13 +1,13 @@
 module tb_rc_cover
   import alr_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_flush,
-    input job_t [JOB_SLOTS-1:0] i_jobs,
-    input logic                 i_mb_valid,
-    input logic                 i_mb_ready,
-    input loop_mb_t             i_mb
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_flush,
+    input job_t     [JOB_SLOTS-1:0] i_jobs,
+    input logic                     i_mb_valid,
+    input logic                     i_mb_ready,
+    input loop_mb_t                 i_mb
 );
 
   logic       reduced_seen;

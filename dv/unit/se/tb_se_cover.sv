@@ -10,10 +10,10 @@ module tb_se_cover
     input step_t i_step
 );
 
-  logic [1:0] position;
-  logic       left_edge;
-  logic       after_pcm;
-  logic       pcm_seen;
+  logic [          1:0] position;
+  logic                 left_edge;
+  logic                 after_pcm;
+  logic                 pcm_seen;
   logic [MB_ADDR_W-1:0] pcm_address;
 
   localparam logic [1:0] MIDDLE = 2'd0;
@@ -24,10 +24,7 @@ module tb_se_cover
   // macroblocks sent as I_PCM by their place in the slice
   covergroup cg_se_pcm;
     cp_position: coverpoint position {
-      bins middle = {MIDDLE};
-      bins first = {FIRST};
-      bins last = {LAST};
-      bins alone = {ALONE};
+      bins middle = {MIDDLE}; bins first = {FIRST}; bins last = {LAST}; bins alone = {ALONE};
     }
     cp_left_edge: coverpoint left_edge {bins interior = {1'b0}; bins left_edge = {1'b1};}
     cp_after_pcm: coverpoint after_pcm {bins after_coded = {1'b0}; bins after_pcm = {1'b1};}
@@ -40,7 +37,7 @@ module tb_se_cover
     if (!i_rst_n || i_flush) begin
       pcm_seen <= 1'b0;
     end else if (i_step_valid && i_step_ready && i_step.kind == STEP_HEADER && i_step.pcm) begin
-      position  = {i_step.luma.pos.last_in_slice, i_step.luma.pos.first_in_slice};
+      position = {i_step.luma.pos.last_in_slice, i_step.luma.pos.first_in_slice};
       left_edge = i_step.luma.pos.mb_x == 0;
       after_pcm = pcm_seen && !i_step.luma.pos.first_in_slice
           && (pcm_address + 1'b1 == i_step.luma.pos.mb_addr);
