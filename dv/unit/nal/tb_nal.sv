@@ -5,6 +5,13 @@ module tb_nal;
   localparam int unsigned FULL_HOLD_CYCLES = 6000;
   localparam int unsigned CAP_HOLD_CYCLES = 400;
 
+  typedef enum {
+    CUT_BURSTS,
+    CUT_ERROR,
+    CUT_FULL,
+    CUT_PADDING
+  } cut_e;
+
   // every macroblock of a slice ends with a mark after mark_bytes[j] data bytes
   class slice_plan;
     int     first_mb;
@@ -924,32 +931,42 @@ module tb_nal;
     repeat ($urandom_range(6)) @(posedge clk);
   endtask
 
-  task automatic cut_frame(frame_plan frame, int kind);
+  // a burst waits for ring space while the host reader is held
+  task automatic wait_for_full();
+    while (!(u_dut.u_axi.i_chunk_valid && !u_dut.u_axi.free_ok)) @(posedge clk);
+    repeat ($urandom_range(50, 200)) @(posedge clk);
+  endtask
+
+  task automatic cut_frame(frame_plan frame, cut_e kind);
     $display("%0t: frame %0d %s, %0d slices, cut", $time, frame_count, frame.name,
              frame.slices.size());
     expect_frame(frame, 1'b0);
     fork
       drive_frame(frame);
     join_none
-    wait_for_bursts();
-    if (kind == 0) begin
-      abort();
-    end else begin
-      while (error_pulses == 0) @(posedge clk);
-      abort();
-    end
+    case (kind)
+      CUT_ERROR: begin
+        wait_for_bursts();
+        while (error_pulses == 0) @(posedge clk);
+      end
+      CUT_FULL: wait_for_full();
+      CUT_PADDING: while (u_dut.state_r != 3'd5) @(posedge clk);
+      default: wait_for_bursts();
+    endcase
+    abort();
     forget_caps(frame);
   endtask
 
   // reset with bursts in flight, the next frame starts in the first cycle after it
-  task automatic reset_frame(frame_plan frame, frame_plan next);
+  task automatic reset_frame(frame_plan frame, frame_plan next, bit at_full = 1'b0);
     $display("%0t: frame %0d %s, %0d slices, reset", $time, frame_count, frame.name,
              frame.slices.size());
     expect_frame(frame, 1'b0);
     fork
       drive_frame(frame);
     join_none
-    wait_for_bursts();
+    if (at_full) wait_for_full();
+    else wait_for_bursts();
     stop_driving = 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
@@ -1040,6 +1057,14 @@ module tb_nal;
     frame.slices[0].bin_total = 3000;
     plan_marks(frame.slices[0]);
     run_frame(frame);
+
+    // bin counts close to the padding threshold, for one and for a few words
+    for (int bin_count = 700; bin_count <= 1500; bin_count += 40) begin
+      frame                     = plan_frame("few zero words", 16, 16, 1, 0, 1, 40);
+      frame.slices[0].bin_total = bin_count;
+      plan_marks(frame.slices[0]);
+      run_frame(frame);
+    end
     for (int index = 0; index < 6; index++) begin
       run_frame(plan_frame(
                 "small",
@@ -1079,14 +1104,14 @@ module tb_nal;
     end
 
     // abort with bursts in flight
-    cut_frame(plan_frame("aborted", 640, 480, 300, 0, 0, 1500), 0);
+    cut_frame(plan_frame("aborted", 640, 480, 300, 0, 0, 1500), CUT_BURSTS);
     resume_after_cut();
     run_frame(plan_frame("after abort", 32, 32, 2, 1, 0, 300));
     wait_drained();
 
     // write error on two bursts, one error pulse and an abort
     u_ring.inject_error(3, 2);
-    cut_frame(plan_frame("write error", 640, 480, 300, 0, 1, 1500), 1);
+    cut_frame(plan_frame("write error", 640, 480, 300, 0, 1, 1500), CUT_ERROR);
     resume_after_cut();
     if (error_pulses != 1) fail($sformatf("%0d write error pulses, expected 1", error_pulses));
     u_ring.error_after = 0;
@@ -1096,6 +1121,27 @@ module tb_nal;
     // reset with bursts in flight, then an item in the first cycle after it
     frame = plan_frame("reset", 640, 480, 300, 0, 0, 1500);
     reset_frame(frame, plan_frame("after reset", 48, 48, 3, 2, 1, 300));
+    wait_drained();
+
+    // abort, and then reset, while a burst waits for space in a held ring
+    u_ring.hold(FULL_HOLD_CYCLES * 100);
+    cut_frame(plan_frame("full abort", 640, 480, 300, 0, 0, 1500), CUT_FULL);
+    u_ring.hold(0);
+    resume_after_cut();
+    run_frame(plan_frame("after full abort", 32, 32, 2, 1, 0, 300));
+    wait_drained();
+    u_ring.hold(FULL_HOLD_CYCLES * 100);
+    frame = plan_frame("full reset", 640, 480, 300, 0, 0, 1500);
+    reset_frame(frame, plan_frame("after full reset", 48, 32, 3, 0, 1, 300), 1'b1);
+    wait_drained();
+
+    // abort during cabac_zero_word padding
+    frame                     = plan_frame("padding abort", 16, 16, 1, 0, 1, 40);
+    frame.slices[0].bin_total = 20000;
+    plan_marks(frame.slices[0]);
+    cut_frame(frame, CUT_PADDING);
+    resume_after_cut();
+    run_frame(plan_frame("after padding abort", 32, 16, 1, 0, 0, 300));
     wait_drained();
 
     // new ring over many 4 KB pages
