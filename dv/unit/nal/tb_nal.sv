@@ -1125,13 +1125,13 @@ module tb_nal;
 
     // abort, and then reset, while a burst waits for space in a held ring
     u_ring.hold(FULL_HOLD_CYCLES * 100);
-    cut_frame(plan_frame("full abort", 640, 480, 300, 0, 0, 1500), CUT_FULL);
+    cut_frame(plan_frame("full abort", 1920, 1080, 300, 0, 0, 1500), CUT_FULL);
     u_ring.hold(0);
     resume_after_cut();
     run_frame(plan_frame("after full abort", 32, 32, 2, 1, 0, 300));
     wait_drained();
     u_ring.hold(FULL_HOLD_CYCLES * 100);
-    frame = plan_frame("full reset", 640, 480, 300, 0, 0, 1500);
+    frame = plan_frame("full reset", 1920, 1080, 300, 0, 0, 1500);
     reset_frame(frame, plan_frame("after full reset", 48, 32, 3, 0, 1, 300), 1'b1);
     wait_drained();
 
