@@ -668,3 +668,278 @@ Not yet covered
 * The coding efficiency against the exhaustive search is measured by ``model_ffmpeg.efficiency``
   on the model only, which the RTL matches bit for bit, and not on RTL output.
 * Line and branch coverage and the formal and mutant runs are outside this testbench.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench that compiles RTL with Verilator's line and user
+coverage (``--coverage-line --coverage-user``), runs each of its variants as ``make test``
+does, and merges the coverage files of all variants with ``verilator_coverage``. The testbenches
+``model_ffmpeg``, ``regs_header`` and ``regs_levels`` compile no RTL and are not run. Table
+optimization is turned off in the coverage builds (``-fno-table``), so that no combinational
+logic is replaced by a table computed at build time, whose lines would not be counted.
+The time limit of a variant is raised to 90 minutes (``TEST_TIMEOUT``), because the coverage
+builds take longer to build and to run.
+
+The script reports lines and branches of every folder under ``rtl/`` (a unit, or ``common``,
+``pkg`` and ``top``). A line is hit when a test has executed a statement on it in any instance of
+its module. Branches are the two arms of every ``if`` and ``?:`` and every case item,
+``default`` included. The hits of every line and branch are written to
+``build/coverage/holes.txt`` and annotated sources to ``build/coverage/annotated/``. A unit
+below 90% of its lines or branches fails the target. ``dv/bin/coverage --report`` repeats the
+report on the coverage files already written, without running the tests again.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every line range and cover bin that the figures leave out,
+each with its reason on the same line. The script fails on an entry without a reason, on an
+excluded line that a test hits and on a listed bin that is hit or does not exist, so the list
+cannot go stale silently. Lines are excluded for these reasons:
+
+* Constant functions that build a table during elaboration, which never run in simulation.
+* Case items and branches whose only statement is ``return``. Verilator 5.052 places the count
+  of such an item after the return, so it stays at 0 however often the item runs. These lines
+  are not measured, and whether a test reaches them is not known from coverage.
+* Case defaults that the state encoding rules out, and branches that the availability rules
+  rule out, each with the argument in its entry.
+
+An entry can name the kind of branch it removes (``[if]``, ``[else]``, ``[case]``), so that the
+other arm on the same line stays in the figures.
+
+Reachable lines are not excluded. A reachable line that no test hits stays in the figures as a
+hole (see `Holes`_).
+
+Cover groups
+~~~~~~~~~~~~
+
+Each cover group sits in a small module that is bound to its unit (``bind``) and listed in the
+unit's ``test.f`` and in that of ``tb_top``, so it samples in the unit test and in every
+top-level case. The groups are read from the coverage database, because Verilator returns 0
+from ``get_coverage()``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Group
+     - Bound to
+     - Bins
+   * - ``cg_cd_neighbours``
+     - ``alr_cd``
+     - For each neighbour (A, B, C and D) of a macroblock leaving coarse decision: available,
+       missing at the frame edge, or missing at a slice edge, each only with the matching
+       ``avail`` flag
+   * - ``cg_fd_commit``
+     - ``alr_fd``
+     - Winning candidate rank of an Intra 8x8 block by block position, and rank against the
+       runs that reconstruction started for the block before its commit
+   * - ``cg_fd_i16``
+     - ``alr_fd``
+     - The one Intra 16x16 candidate by quadrant
+   * - ``cg_fd_pair``
+     - ``alr_fd``
+     - A macroblock entering the loop, first in its slice or not, against another macroblock
+       still open in the loop (a slice edge inside the pair)
+   * - ``cg_rc_cap``
+     - ``alr_rc``
+     - The first macroblock of a frame reduced by the byte cap, by row (first, second, later)
+       and rate-control mode, and whether it starts a slice
+   * - ``cg_se_pcm``
+     - ``alr_se``
+     - Macroblocks sent as I_PCM by place in the slice (first, last, middle, alone), at the left
+       frame edge, and right after another converted macroblock
+   * - ``cg_cabac_carry``
+     - ``alr_cabac_pack``
+     - Resolved outstanding runs by lead bit (a carry or not) and run length (0, 1, 2 to 7,
+       8 to 31, 32 to 255, 256 and more)
+   * - ``cg_nal_ring``
+     - ``alr_nal``
+     - Ring bursts with and without a wrap, a full ring, an abort and a reset while a burst
+       waits for space, and an abort during ``cabac_zero_word`` padding
+   * - ``cg_nal_padding``
+     - ``alr_nal``
+     - ``cabac_zero_word`` per frame (none, one, 2 to 15, 16 and more)
+   * - ``cg_top_stop``
+     - ``alr_top``
+     - Busy or idle state of each of the ten units at the start of an abort and of a reset
+
+Figures
+~~~~~~~
+
+COVERAGE_TABLE
+
+Holes
+~~~~~
+
+The lines and branches below are reachable, or not known to be unreachable, and no test hits
+them. They stay in the figures. Tests for those in ``alr_cabac``, ``alr_fd`` and ``alr_se``
+belong to testbenches that are not changed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Unit
+     - Lines
+     - Case
+   * - ``cabac``
+     - ``alr_cabac_emit.sv`` 163 to 171
+     - A resolved run whose slice of bits holds no zero
+   * - ``cabac``
+     - ``alr_cabac_emit.sv`` 195, 206 and 448
+     - Saturation of the slice bin count, of the pending count at ``PENDING_MAX`` and of the
+       bits of a macroblock
+   * - ``cabac``
+     - ``alr_cabac_hpc_ctx.sv`` 64
+     - A slice QP above 51, which the register checks refuse at push
+   * - ``chroma``
+     - ``alr_chroma_out.sv`` 82 and 85 to 87
+     - Row writes that continue in ``WRITE_ROWS`` after the first row
+   * - ``fd``
+     - ``alr_fd_sched.sv`` 575 to 577
+     - Two candidates with equal cost where the later one has the lower index
+   * - ``fd``
+     - ``alr_fd_pred16.sv`` 140
+     - Plane prediction clipped at 0
+   * - ``fetch``
+     - ``alr_fetch.sv`` 199
+     - The R-channel wait counter at its maximum
+   * - ``nal``
+     - ``alr_nal.sv`` 186, ``alr_nal_epb.sv`` 55, ``alr_nal_hdr.sv`` 265
+     - The end state, a third zero byte and a raw header field, each while the escape stage
+       is not ready
+   * - ``nal``
+     - ``alr_nal_axi.sv`` 279 and 280
+     - A write error response, counted as not hit although ``nal.stall`` injects write errors.
+       The reason has not been looked into.
+   * - ``rc``
+     - ``alr_rc.sv`` 76 and 427
+     - A normalization input above 2^48 and saturation of the frame bit total
+SE_HOLES
+
+Cover bins
+~~~~~~~~~~
+
+Every bin of the groups above that no test hits is printed by the script. Bins that no case
+can reach are listed in ``dv/coverage/exclusions.txt`` with the reason. These bins are reachable
+and not yet hit:
+
+* ``cg_cabac_carry`` runs of 256 or more outstanding bits, with and without a carry. The longest
+  runs in the tests are between 32 and 255 bits.
+* ``cg_nal_padding.cp_words.one``, a frame padded with exactly one ``cabac_zero_word``. The frames
+  of ``nal.stall`` with bin counts near the threshold get none or several.
+* ``cg_rc_cap`` first reductions in the first and the second macroblock row. The ``rc.cap``
+  variant first reduces a macroblock in a later row, and ``top.cap`` has not yet run with the
+  cover groups.
+* ``cg_fd_pair.x_edge.interior_x_alone``, a macroblock inside a slice that enters an empty loop.
+  The loop test keeps the loop busy, and no top-level variant has yet run with the cover groups.
+
+``cg_se_pcm`` and ``cg_top_stop`` have no samples in the database yet, because no run of the
+``se`` test or of a top-level variant has completed with the cover groups.
+
+Run time
+~~~~~~~~
+
+The coverage builds are slow. Measured on this machine while other builds and layouts shared
+its eight cores (a load of about 25), with ``JOBS=2``:
+
+COVERAGE_TIMES
+
+``make coverage`` cannot run inside ``.ci/run``, which takes about 30 minutes and must stay
+under 45. It runs outside CI, like ``make pnr``.
+
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the synthesized netlist of a unit in Icarus against the unit's own RTL
+test. For each unit in ``GLS_UNITS`` (``regs nal rc nbr fetch`` by default) it runs these steps
+in the unit's folder under ``build/gls/``:
+
+#. ``make synth SYN_UNIT=<unit>`` produces the ASAP7 netlist, with ``MAX_WIDTH`` 1920 for
+   ``alr_nbr`` and ``alr_fetch``. A netlist newer than every source of the unit is reused.
+#. The unit testbench is built with Verilator as ``make test`` builds it, together with the
+   recorder ``dv/gls/gls_probe.sv``, which is bound to the unit and writes the value of every
+   input and output port just before each rising clock edge. One variant of the test is run, and
+   it must pass.
+#. The netlist runs in Icarus with the cell models ``*RVT*.v`` and ``empty.v`` of the ASAP7
+   platform and the memory models of ``dv/gls/fakeram.v``. ``dv/gls/gls_replay.sv`` applies the
+   recorded inputs at each falling edge and compares the outputs just before the next rising
+   edge.
+
+Nothing in the netlist, the cell models or the memory models has an initial value, so every
+flop output and every memory word is X at time 0. The replay fails when no output bit is X
+before the first clock edge, and it starts comparing in the first cycle in which the recorded
+reset is released. From then on every output of one bit (valids, readys, ``o_idle``, ``o_busy``,
+``o_flush``, ``o_irq`` and the like) must be known and equal to the RTL in every cycle. A
+payload output with a valid of its own (``o_x_data`` with ``o_x_data_valid``, ``o_fd_syntax``
+with ``o_fd_data_valid``, ``o_wlast`` with ``o_wvalid``) is compared only while its valid is
+high, and must then be known and equal. Any other wider output must equal the RTL wherever it
+is known. It can be X where the RTL held a random value, because the RTL test starts from
+random register contents and the netlist from X, and the replay counts those cycles.
+
+A testbench that holds a second copy of the unit (the clock-gated copies in ``tb_nal``,
+``tb_nbr`` and ``tb_fetch``) also binds the recorder to it, so the recorder writes only for the
+instance named in ``dv/bin/gls``.
+
+The memory models write on ``ce_in`` and ``we_in``, return the addressed word one cycle after a
+read, hold it while the macro is idle, and return X after a write cycle. An X on the address or
+the write enable in an enabled cycle fills the whole memory with X. The models that come with
+the platform OR the write data into the stored word, so they are not used.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+Results of ``make gls``. A cycle count of 10,000 means that only the first 10,000 cycles of the
+case were replayed, because Icarus runs about 90 cycles a second on the 19,426 cells of
+``alr_regs`` and slower on larger netlists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 18 12 48
+
+   * - Unit
+     - Cells
+     - Case
+     - Cycles
+     - Result
+   * - ``alr_regs``
+     - 19,426
+     - ``regs.max_width_7680``, whole
+     - 33,999
+     - Pass. 1,214 of 1,248 output bits X before the first edge, every one-bit output known
+       from the first cycle after reset, no mismatch. 2,221 cycles have X bits on a wide
+       output where the RTL started from random contents.
+   * - ``alr_rc``
+     - 22,481
+     - ``rc.default``
+     - 10,000
+     - Pass. 158 of 163 output bits X before the first edge, every one-bit output known from
+       the first cycle after reset, no mismatch.
+   * - ``alr_nal``
+     - 31,675
+     - ``nal.stall``
+     - 10,000
+     - Pass. 341 of 362 output bits X before the first edge, every one-bit output known from
+       the first cycle after reset, no mismatch. ``o_wlast`` stays X until the first write
+       beat, which AXI allows while ``o_wvalid`` is low, so it is checked only while
+       ``o_wvalid`` is high.
+   * - ``alr_nbr``
+     - 1,548 and 3 macros
+     - ``nbr.w1920``, whole
+     - 4,528
+     - Fail. Every one-bit output is known from the first cycle after reset, but from cycle
+       4,465, the first read after a flush, ``o_chroma_data`` differs from the RTL while
+       ``o_chroma_data_valid`` is high (4,873 bits in the remaining cycles). The cause has not
+       been found. The replay was repeated with the memory models taking their inputs before
+       the clock edge, with the same result.
+GLS_FETCH_ROW
+
+``alr_cd`` (85,380 cells), ``alr_chroma`` (209,921 cells), ``alr_fd``, ``alr_rec`` (about
+570,000 cells), ``alr_se``, ``alr_cabac`` and ``alr_top`` have not been simulated at gate level.
+At the speed measured on ``alr_regs`` and ``alr_nal``, a netlist several times larger replays
+a few cycles a second, and a case of these units takes tens of thousands of cycles, so each run
+would take hours. They are not in ``GLS_UNITS``, and ``make gls`` does not claim them. The
+requirement that the synthesized netlist passes one top-level test and leaves reset with every
+control output known is therefore met only for the units above and not for ``alr_top``.

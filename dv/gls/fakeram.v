@@ -12,16 +12,28 @@ module gls_fakeram #(
   reg     [BITS-1:0] mem[0:255];
   integer            word;
 
+  // Inputs are taken one time unit late, so the macro sees the values from before the edge.
+  // Flops of the netlist change on the same edge and would otherwise race the model.
+  wire    [     7:0] addr;
+  wire               we;
+  wire    [BITS-1:0] wd;
+  wire               ce;
+
+  assign #1 addr = addr_in;
+  assign #1 we = we_in;
+  assign #1 wd = wd_in;
+  assign #1 ce = ce_in;
+
   // the output is defined only after a read and holds while the macro is idle
   always @(posedge clk) begin
-    if (ce_in === 1'bx || (ce_in && (^addr_in === 1'bx || we_in === 1'bx))) begin
+    if (ce === 1'bx || (ce && (^addr === 1'bx || we === 1'bx))) begin
       for (word = 0; word < 256; word = word + 1) mem[word] <= {BITS{1'bx}};
       rd_out <= {BITS{1'bx}};
-    end else if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
+    end else if (ce && we) begin
+      mem[addr] <= wd;
       rd_out <= {BITS{1'bx}};
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
+    end else if (ce) begin
+      rd_out <= mem[addr];
     end
   end
 

@@ -16,29 +16,42 @@ module gls_probe #(
   int          file;
   int unsigned cycles;
   int unsigned limit;
+  bit          active;
 
+  // a testbench with a second copy of the unit records only the one named by +gls_scope
   initial begin
     string path;
-    if (!$value$plusargs("gls_vectors=%s", path)) begin
-      $fatal(1, "gls_probe: +gls_vectors not given");
-    end
-    if (!$value$plusargs("gls_cycles=%d", limit)) begin
-      limit = 0;
-    end
-    file = $fopen(path, "w");
-    if (file == 0) begin
-      $fatal(1, "gls_probe: cannot write %s", path);
-    end
+    string scope;
+    string name;
+    name   = $sformatf("%m");
+    active = 1'b0;
+    file   = 0;
     cycles = 0;
+    if (!$value$plusargs("gls_scope=%s", scope)) begin
+      $fatal(1, "gls_probe: +gls_scope not given");
+    end
+    if (name == {scope, ".u_gls_probe"} || name == {"TOP.", scope, ".u_gls_probe"}) begin
+      active = 1'b1;
+      if (!$value$plusargs("gls_vectors=%s", path)) begin
+        $fatal(1, "gls_probe: +gls_vectors not given");
+      end
+      if (!$value$plusargs("gls_cycles=%d", limit)) begin
+        limit = 0;
+      end
+      file = $fopen(path, "w");
+      if (file == 0) begin
+        $fatal(1, "gls_probe: cannot write %s", path);
+      end
+    end
   end
 
   always @(sample) begin
-    if (limit == 0 || cycles < limit) begin
+    if (active && (limit == 0 || cycles < limit)) begin
       $fwrite(file, "%h %h\n", sample.i_inputs, sample.i_outputs);
       cycles <= cycles + 1;
     end
   end
 
-  final $fclose(file);
+  final if (active) $fclose(file);
 
 endmodule

@@ -10,12 +10,14 @@ module gls_replay;
   reg  [OUT_W-1:0] expected;
   wire [OUT_W-1:0] outputs;
   wire [OUT_W-1:0] control;
+  wire [OUT_W-1:0] compared;
 
   gls_dut dut (
-      .clk    (clk),
-      .inputs (inputs),
-      .outputs(outputs),
-      .control(control)
+      .clk     (clk),
+      .inputs  (inputs),
+      .outputs (outputs),
+      .control (control),
+      .compared(compared)
   );
 
   integer          file;
@@ -109,8 +111,10 @@ module gls_replay;
       checked         = checked + 1;
       control_unknown = 1'b0;
       data_unknown    = 1'b0;
+      // payload is left out while its valid is low
       for (bit_index = 0; bit_index < OUT_W; bit_index = bit_index + 1) begin
-        if (outputs[bit_index] === 1'bx || outputs[bit_index] === 1'bz) begin
+        if (compared[bit_index] !== 1'b1) begin
+        end else if (outputs[bit_index] === 1'bx || outputs[bit_index] === 1'bz) begin
           if (control[bit_index]) begin
             control_unknown = 1'b1;
             if (unknown_control < 10) begin
