@@ -767,13 +767,64 @@ from ``get_coverage()``.
 Figures
 ~~~~~~~
 
-COVERAGE_TABLE
+The figures below come from runs of ``dv/bin/coverage``, the script behind ``make coverage``,
+over every unit test variant, ``top.basic`` and ``top.narrow``, merged with ``dv/bin/coverage --report``. The
+other top-level variants had not finished under coverage when the figures were taken (see
+`Run time`_). ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of
+their own. Every unit is above the 90% target for lines and for branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``cabac``
+     - 1,214 of 1,219 (99.6%)
+     - 349 of 356 (98.0%)
+   * - ``cd``
+     - 676 of 676 (100.0%)
+     - 198 of 198 (100.0%)
+   * - ``chroma``
+     - 673 of 676 (99.6%)
+     - 206 of 210 (98.1%)
+   * - ``common``
+     - 28 of 28 (100.0%)
+     - 18 of 18 (100.0%)
+   * - ``fd``
+     - 778 of 780 (99.7%)
+     - 293 of 295 (99.3%)
+   * - ``fetch``
+     - 291 of 291 (100.0%)
+     - 116 of 117 (99.1%)
+   * - ``nal``
+     - 492 of 494 (99.6%)
+     - 200 of 203 (98.5%)
+   * - ``nbr``
+     - 52 of 52 (100.0%)
+     - 20 of 20 (100.0%)
+   * - ``rc``
+     - 293 of 293 (100.0%)
+     - 106 of 108 (98.1%)
+   * - ``rec``
+     - 632 of 632 (100.0%)
+     - 207 of 207 (100.0%)
+   * - ``regs``
+     - 359 of 359 (100.0%)
+     - 169 of 169 (100.0%)
+   * - ``se``
+     - 1,157 of 1,157 (100.0%)
+     - 378 of 378 (100.0%)
+   * - All of ``rtl/``
+     - 6,645 of 6,657 (99.8%)
+     - 2,260 of 2,279 (99.2%)
 
 Holes
 ~~~~~
 
 The lines and branches below are reachable, or not known to be unreachable, and no test hits
-them. They stay in the figures. Tests for those in ``alr_cabac``, ``alr_fd`` and ``alr_se``
+them. They stay in the figures. Tests for those in ``alr_cabac`` and ``alr_fd``
 belong to testbenches that are not changed here.
 
 .. list-table::
@@ -816,7 +867,6 @@ belong to testbenches that are not changed here.
    * - ``rc``
      - ``alr_rc.sv`` 76 and 427
      - A normalization input above 2^48 and saturation of the frame bit total
-SE_HOLES
 
 Cover bins
 ~~~~~~~~~~
@@ -830,13 +880,17 @@ and not yet hit:
 * ``cg_nal_padding.cp_words.one``, a frame padded with exactly one ``cabac_zero_word``. The frames
   of ``nal.stall`` with bin counts near the threshold get none or several.
 * ``cg_rc_cap`` first reductions in the first and the second macroblock row. The ``rc.cap``
-  variant first reduces a macroblock in a later row, and ``top.cap`` has not yet run with the
-  cover groups.
-* ``cg_fd_pair.x_edge.interior_x_alone``, a macroblock inside a slice that enters an empty loop.
-  The loop test keeps the loop busy, and no top-level variant has yet run with the cover groups.
+  variant first reduces a macroblock in a later row, and ``top.cap`` has not run under coverage.
+* ``cg_top_stop`` for every abort, and for a reset while a unit is busy. Only ``top.basic`` and
+  ``top.narrow`` have run under coverage, and their only resets are those at the start of each
+  case, with every unit idle. The variants with aborts and resets in mid-frame (``top.errors``,
+  ``top.coder``, ``top.mblimit_events``) have not run under coverage.
 
-``cg_se_pcm`` and ``cg_top_stop`` have no samples in the database yet, because no run of the
-``se`` test or of a top-level variant has completed with the cover groups.
+``top.narrow`` was built with an earlier version of ``tb_fd_cover.sv``, which counted the runs
+of an Intra 16x16 quadrant into the next Intra 8x8 commit of the same slot and had a
+macroblock-type cross. Its ``cg_fd_commit`` bins are not valid. They are the reason why the
+script reports ``cg_fd_commit.cp_runs.two`` as hit and the ``i16x16`` bins of the old cross as
+unhit. The loop test, run with the present version, hits no commit after two runs.
 
 Run time
 ~~~~~~~~
@@ -844,7 +898,22 @@ Run time
 The coverage builds are slow. Measured on this machine while other builds and layouts shared
 its eight cores (a load of about 25), with ``JOBS=2``:
 
-COVERAGE_TIMES
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Wall time
+   * - Every variant of the unit tests that compile RTL, one after another, builds included
+     - 6,005 s, the loop test (``loop.default``) longest at 1,008 s
+   * - ``top.basic``, with the build of ``tb_top`` for MAX_WIDTH 7680 and READ_OUTSTANDING 8
+     - 2,719 s, of which the build took about 40 minutes
+   * - ``top.narrow``, with the build of ``tb_top`` for MAX_WIDTH 1920 and READ_OUTSTANDING 2
+     - 4,110 s, of which the build took about 67 minutes
+
+A complete ``make coverage`` needs three builds of ``tb_top`` and runs all 16 top-level
+variants one after another, so it takes several hours on this machine. It did not finish in the
+time available, and its total has not been measured.
 
 ``make coverage`` cannot run inside ``.ci/run``, which takes about 30 minutes and must stay
 under 45. It runs outside CI, like ``make pnr``.

@@ -30,7 +30,7 @@ module gls_probe #(
     if (!$value$plusargs("gls_scope=%s", scope)) begin
       $fatal(1, "gls_probe: +gls_scope not given");
     end
-    if (name == {scope, ".u_gls_probe"} || name == {"TOP.", scope, ".u_gls_probe"}) begin
+    if (name == $sformatf("%s.u_gls_probe", scope)) begin
       active = 1'b1;
       if (!$value$plusargs("gls_vectors=%s", path)) begin
         $fatal(1, "gls_probe: +gls_vectors not given");

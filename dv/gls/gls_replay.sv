@@ -113,8 +113,8 @@ module gls_replay;
       data_unknown    = 1'b0;
       // payload is left out while its valid is low
       for (bit_index = 0; bit_index < OUT_W; bit_index = bit_index + 1) begin
-        if (compared[bit_index] !== 1'b1) begin
-        end else if (outputs[bit_index] === 1'bx || outputs[bit_index] === 1'bz) begin
+        if (compared[bit_index] !== 1'b1) continue;
+        if (outputs[bit_index] === 1'bx || outputs[bit_index] === 1'bz) begin
           if (control[bit_index]) begin
             control_unknown = 1'b1;
             if (unknown_control < 10) begin
