@@ -23,14 +23,15 @@ module gls_probe #(
     string path;
     string scope;
     string name;
-    name   = $sformatf("%m");
+    name   = $sformatf("%m.");
     active = 1'b0;
     file   = 0;
     cycles = 0;
     if (!$value$plusargs("gls_scope=%s", scope)) begin
       $fatal(1, "gls_probe: +gls_scope not given");
     end
-    if (name == $sformatf("%s.u_gls_probe", scope)) begin
+    scope = $sformatf("%s.u_gls_probe.", scope);
+    if (name.len() >= scope.len() && name.substr(0, scope.len() - 1) == scope) begin
       active = 1'b1;
       if (!$value$plusargs("gls_vectors=%s", path)) begin
         $fatal(1, "gls_probe: +gls_vectors not given");
