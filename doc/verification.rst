@@ -998,17 +998,16 @@ case were replayed, because Icarus runs about 90 cycles a second on the 19,426 c
      - 1,548 and 3 macros
      - ``nbr.w1920``, whole
      - 4,528
-     - Fail. Every one-bit output is known from the first cycle after reset, but from cycle
-       4,465, the first read after a flush, ``o_chroma_data`` differs from the RTL while
-       ``o_chroma_data_valid`` is high (4,873 bits in the remaining cycles). The cause has not
-       been found. The replay was repeated with the memory models taking their inputs before
-       the clock edge, with the same result.
+     - Pass. 398 of 403 output bits X before the first edge, every one-bit output known from
+       the first cycle after reset, no mismatch, including every read after the flushes and
+       resets of the test.
 GLS_FETCH_ROW
 
 ``alr_cd`` (85,380 cells), ``alr_chroma`` (209,921 cells), ``alr_fd``, ``alr_rec`` (about
 570,000 cells), ``alr_se``, ``alr_cabac`` and ``alr_top`` have not been simulated at gate level.
-At the speed measured on ``alr_regs`` and ``alr_nal``, a netlist several times larger replays
-a few cycles a second, and a case of these units takes tens of thousands of cycles, so each run
-would take hours. They are not in ``GLS_UNITS``, and ``make gls`` does not claim them. The
-requirement that the synthesized netlist passes one top-level test and leaves reset with every
-control output known is therefore met only for the units above and not for ``alr_top``.
+Icarus replayed about 90 cycles a second on ``alr_regs``, and a netlist ten or more times
+larger is expected to replay only a few cycles a second, so a case of tens of thousands of
+cycles would take hours for each of these units. They are not in ``GLS_UNITS``, and
+``make gls`` does not claim them. The requirement that the synthesized netlist passes one
+top-level test and leaves reset with every control output known is therefore not met for
+``alr_top``. It has been checked only for the units in the table, one case each.
