@@ -990,18 +990,26 @@ case were replayed, because Icarus runs about 90 cycles a second on the 19,426 c
      - 31,675
      - ``nal.stall``
      - 10,000
-     - Pass. 341 of 362 output bits X before the first edge, every one-bit output known from
-       the first cycle after reset, no mismatch. ``o_wlast`` stays X until the first write
-       beat, which AXI allows while ``o_wvalid`` is low, so it is checked only while
-       ``o_wvalid`` is high.
+     - Fail. 341 of 362 output bits X before the first edge and every one-bit output known
+       from the first cycle after reset, with no mismatch, but from cycle 7,731 bits 7 to 10
+       of ``o_cap`` (the low bits of the count ``excess``) are X in 1,836 cycles while
+       ``o_cap_valid`` is high. The RTL test checks these counts and passes. Whether a
+       register is read before it is written or the cell models are pessimistic has not been
+       found. ``o_wlast`` stays X until the first write beat, which AXI allows while
+       ``o_wvalid`` is low.
    * - ``alr_nbr``
-     - 1,548 and 3 macros
+     - 1,548 (3 memory macros)
      - ``nbr.w1920``, whole
      - 4,528
      - Pass. 398 of 403 output bits X before the first edge, every one-bit output known from
        the first cycle after reset, no mismatch, including every read after the flushes and
        resets of the test.
-GLS_FETCH_ROW
+   * - ``alr_fetch``
+     - 21,794 (24 memory macros)
+     - ``fetch.w1920``
+     - 10,000
+     - Pass. 442 of 471 output bits X before the first edge, every one-bit output known from
+       the first cycle after reset, no mismatch.
 
 ``alr_cd`` (85,380 cells), ``alr_chroma`` (209,921 cells), ``alr_fd``, ``alr_rec`` (about
 570,000 cells), ``alr_se``, ``alr_cabac`` and ``alr_top`` have not been simulated at gate level.
