@@ -912,8 +912,8 @@ its eight cores (a load of about 25), with ``JOBS=2``:
      - 4,110 s, of which the build took about 67 minutes
 
 A complete ``make coverage`` needs three builds of ``tb_top`` and runs all 16 top-level
-variants one after another, so it takes several hours on this machine. It did not finish in the
-time available, and its total has not been measured.
+variants one after another, so it takes several hours on this machine. It has not been run to
+completion, and its total has not been measured.
 
 ``make coverage`` cannot run inside ``.ci/run``, which takes about 30 minutes and must stay
 under 45. It runs outside CI, like ``make pnr``.
