@@ -3,10 +3,10 @@ Reconstruction
 
 ``alr_rec`` transforms, quantizes and reconstructs the luma blocks that ``alr_fd`` hands it,
 writes the levels and the reconstructed samples of committed blocks into the coefficient buffer
-and commits the bottom line of every macroblock to ``alr_nbr``. Its datapath takes one 8x8 block per
-cycle, 64 samples wide, in seven stages. A run accepted in cycle T whose decision is present is
-reported committed in cycle T + 8, whatever else is in flight, so the reconstruction time r of
-the loop budget is 8 cycles. The unit runs on its own gated clock, enabled by ``o_busy``.
+and commits the bottom line of every macroblock to ``alr_nbr``. Its datapath takes one 8x8
+block per cycle, 64 samples wide, in seven stages. A run accepted in cycle T whose decision is
+present is reported committed in cycle T + 8, whatever else is in flight, so the
+reconstruction time r of the loop budget is 8 cycles. The unit runs on its own gated clock, enabled by ``o_busy``.
 
 Transforms and quantization follow the Encoding rules (forward transforms, quantization) and the
 inverse path follows the standard (clauses 8.5.10 to 8.5.15) with flat weights, so the
@@ -89,12 +89,12 @@ run (``a_decision_last`` checks this). A loser's levels and pixels therefore nev
 unit. Ids are reused after 32 runs, which is safe because at most 13 runs are in the pipeline
 and the entries.
 
-A commit does three things in the same cycle. It reports the block to ``alr_fd`` with its
-right column, bottom row and nonzero flag, it queues the block's eight coefficient words and
-its 64 reconstructed samples for the writer, and for the last block of its macroblock it loads
-the top-line commit. The last block is block 3 of an Intra 8x8 macroblock and quadrant 2 of an Intra 16x16 one (see Intra
-16x16). Blocks 2 and 3 leave their bottom rows and modes in a small per-tag store for the
-top-line commit.
+A commit does three things in the same cycle. It reports the block to ``alr_fd`` with its right
+column, bottom row and nonzero flag, it queues the block's eight coefficient words and its 64
+reconstructed samples for the writer, and for the last block of its macroblock it loads the
+top-line commit. The last block is block 3 of an Intra 8x8 macroblock and quadrant 2 of an
+Intra 16x16 one (see Intra 16x16). Blocks 2 and 3 leave their bottom rows and modes in a small
+per-tag store for the top-line commit.
 
 =================== ===========================================================================
 ``rec_done_t``      Meaning
@@ -132,7 +132,9 @@ Stage  Module               Work
 
 The quantizer and the dequantizer take their constants (MF, the offset ``floor(2^q / 3)`` and
 ``2^q - 1`` minus that offset, normAdjust, the rounding term and both shift amounts) from
-registers loaded one stage ahead, so each multiply starts from registers only. The offset for
+registers loaded one stage ahead, so each multiply starts from registers only. Every class of
+the 8x8 tables falls within one class of the 4x4 tables, so one set of six multipliers, chosen
+for the block's size, serves every position. The offset for
 a negative product is ``2^q - 1 - f``. An arithmetic shift then rounds its magnitude exactly
 like that of a positive product, so no negation follows the shift. The 4x4 transforms of an
 Intra 16x16 quadrant use the same stages, two 4-point butterflies side by side in every row and
@@ -159,8 +161,10 @@ Commit report on ``o_done``                      T + 8
 ================================================ ==========
 
 A result that waits for its decision moves into an entry, commits in the cycle after the
-decision is accepted and is reported one cycle later. The commit of the last block of a macroblock also waits while an
-earlier top-line commit has not been taken by ``alr_nbr``. Nothing else delays a commit.
+decision is accepted and is reported one cycle later. A decided result in stage 7 also moves
+into an entry, and commits one cycle later, when a held entry commits in the same cycle. The
+commit of the last block of a macroblock waits while an earlier top-line commit has not been
+taken by ``alr_nbr``. Nothing else delays a commit.
 
 Result entries
 ~~~~~~~~~~~~~~
@@ -170,8 +174,8 @@ superseded moves into the lowest free entry, with its coefficient words already 
 order, its nonzero flag and its 64 reconstructed samples. An entry is held until its block is
 decided and then queued for the writer. Each cycle the oldest held entry that may commit does
 so. When none does, a decided result in stage 7 commits as it enters its entry, which goes
-straight to the queue. An entry is freed when its result is dropped or when
-the writer has sent its last word, and a freed entry can be taken again in the same cycle.
+straight to the queue. An entry is freed when its result is dropped or when the writer has
+sent its last word, and a freed entry can be taken again in the same cycle.
 
 Intra 16x16
 -----------
@@ -264,19 +268,20 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=rec`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. With the reconstruction rows it gives 573,037 cells and 72,223 square
-micrometres, of which the inverse transform takes 17,083 and the quantizer 15,028. The worst
-setup slack is 126.0 ps, from ``inject_quad_r`` through the second-pass selection into the
-dequantizer multiply of stage 8, and the quantizer multiply of stage 6 keeps 149.2 ps. The
-endpoints of the ``alr_rec`` module itself, which hold the output stage, the run table and the
-writer, keep at least 454.7 ps. Two choices keep the pipeline within the period. The QP
-is split into ``QP / 6`` and ``QP % 6`` by comparisons when a block enters and travels split,
-so no table lookup of the multipliers waits for the split. The pipeline advance depends on
-registers only. The last block of a macroblock therefore commits only when no earlier
-top-line commit is pending, and ``i_nbr_wr_ready`` never reaches the advance or the
-second-pass selection in front of the dequantizer multiply. That selection is indexed by
-``inject_quad_r``, a register, so the order of the second pass adds no logic in front of the
-multiply.
+533 MHz clock. The run on the seven-stage pipeline had not finished its technology mapping when
+this manual was written, so this pipeline has no cell count or slack yet. The figures of the
+fifteen-stage pipeline it replaced (573,037 cells, worst setup slack 126.0 ps) are the limits
+for the new one: the cell count must not grow and every path must meet the period.
+
+The stages are cut so that each holds one multiply or at most five chained additions of about
+16 bits. Four choices keep the multiplies within the period. The QP is split into ``QP / 6``
+and ``QP % 6`` by comparisons when a block enters and travels split. The multipliers, offsets
+and shift amounts of a block are registered one stage ahead of their multiply, and one set of
+six serves both transform sizes. The rounding offset of the quantizer is chosen by the sign of
+the product, so neither the quantizer nor the dequantizer negates a value. The second-pass
+selection in front of the dequantizer multiply is indexed by ``inject_quad_r``, a register.
+The pipeline advance depends on registers only, and ``i_nbr_wr_ready`` reaches neither the
+advance nor the commit of a block.
 
 Abort and clock gating
 ----------------------
