@@ -45,15 +45,21 @@ under known issues.
   the model's reconstruction byte for byte with deblocking disabled.
 - Coarse decision by SAD with a block-size rule that weighs Intra 16x16 against the sum of the
   8x8 costs, and four ranked candidates per 8x8 block.
-- The interlaced luma loop: the 8x8 blocks of two open macroblocks are issued by readiness, fine
-  decision by SATD with lambda-weighted mode bits runs beside reconstruction, every candidate
-  enters reconstruction as soon as it is predicted and only the cheapest one is written, and an
-  Intra 16x16
-  macroblock commits its right column first.
+- The interlaced luma loop: the 8x8 blocks of two open macroblocks are issued by readiness, and
+  fine decision by SATD with lambda-weighted mode bits runs beside reconstruction.
+  Reconstruction is probability based. Candidate 0 enters it as soon as it is predicted, and a
+  later candidate only when its cost is strictly lower than every earlier one, which restarts
+  the block on it in the cycle after that cost. An Intra 16x16 macroblock commits its right
+  column first.
 - A syntax-element unit that produces four regular bins per cycle with bypass bins on their own
   channel, and the four-bin arithmetic coder: pre-normalized LPS ranges, hybrid path coverage,
   the bypass channel merged back before the low update, carries through outstanding bits, and
   the exact bit count of every macroblock for rate control.
+- The High-profile limit of 3,200 bits per macroblock. A macroblock that passes it is withdrawn
+  by the coder, whose state is saved at the macroblock's first bin group without draining the
+  range coder, and is sent again as I_PCM of its reconstruction. `alr_se` waits for the verdict
+  of every macroblock that could be withdrawn, so a macroblock sent on without its verdict is
+  never aborted.
 - Fixed-QP and target-bits rate control: a row QP from a buffer model on the exact bits through
   row r-2, an activity-adaptive offset per macroblock, clamps to the job's QP range, and
   `mb_qp_delta` with QP prediction across macroblocks and slices.
@@ -83,8 +89,10 @@ The test command, which `.ci/run` also runs after installing ffmpeg and NumPy fr
 | `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
-| `make coverage` | every test with line, branch and user coverage, merged over `rtl/` (not yet in CI) |
+| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, several hours) |
 | `make synth SYN_UNIT=<unit>` | synthesis of one block on ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make gls` | the synthesized netlists of the small units in Icarus from X through reset, against their unit tests (outside CI) |
+| `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, gcc,
 ffmpeg and NumPy are used. Tests listed in `dv/known_failures.txt` still run, and their failure
@@ -94,7 +102,7 @@ is reported without failing the run.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`, `top.coder`, `top.qp`, `top.rate_accuracy`, `top.cap`, `top.mblimit`, `top.mblimit_events`, `top.mblimit_cap`) |
+| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`, `top.coder`, `top.qp`, `top.rate_accuracy`, `top.cap`, `top.mblimit`, `top.mblimit_events`, `top.mblimit_cap`, `top.width_3840`, `top.outstanding_5`) |
 | Bits of every macroblock of the RTL, against the model and the limit | equal, at most 3,200 | equal in every top-level case, at most 3,097 on noise at QP 0 to 22 | `make test` (`top.mblimit` and every other top-level variant) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
 | Rate-controlled model streams decoded by ffmpeg | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.target`) |
@@ -102,15 +110,16 @@ is reported without failing the run.
 | Bits of a macroblock in the model's stream | at most 3,200 | at most 3,200, noise at QP 0 to 22 sent as I_PCM where needed | `make test` (`model_ffmpeg.pcm`) |
 | Bits of a macroblock against its weight 2R + B | at most 3,200 when the weight is at most 1,600 | at most the weight plus 1,344 | `make bound` |
 | Push floor of a 176x144 job in one slice, and the frame at that cap | (stated, no target) | 13,663 bytes, 83 of 99 macroblocks reduced, 1,684 bytes written | `make test` (`top.cap`) |
-| Pixel-pipeline cycles per macroblock, average | at most 64 | 61.2 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, maximum | at most 96 | 106 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, frame alternating Intra 16x16 and Intra 8x8 | at most 64 | 74.2 | `make test` (`top.perf`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.52 | `make test` (`top.perf`) |
-| Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.979 | `make test` (`se.default`) |
+| Pixel-pipeline cycles per macroblock, average over the throughput list | at most 64 | 38.9 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 116 | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
+| Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.66 | `make test` (`top.perf`) |
+| Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 47.9% / 40.0% / 51.1% / 80.9% | `make test` (`top.perf`) |
-| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 43.8 / 56.2 | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.4% / 30.0% / 33.3% / 76.0% | `make test` (`top.perf`) |
+| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 33.1 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 27 | at most 3% more, at most 0.1 dB lower | 0.56% fewer, 0.086 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -118,82 +127,87 @@ is reported without failing the run.
 | Bits and PSNR Y against the exhaustive search, QP 51 | at most 3% more, at most 0.1 dB lower | 1.36% more, 0.067 dB lower | `make test` (`model_ffmpeg.efficiency`) |
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
+| Line and branch coverage per unit, over every unit variant, `top.basic` and `top.narrow` | at least 90% each | lowest 99.6% lines (`alr_cabac`, `alr_chroma`, `alr_nal`), 98.0% branches (`alr_cabac`) | `make coverage` (runs of its script, see `doc/verification.rst`) |
+
+The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
+QP 12, 22, 27, 37 and 51.
 
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-run was made on the RTL before the macroblock size limit was added.
+run was made on the RTL before the macroblock size limit was added, and the unit rows name the
+state of the RTL they were taken on.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
 | `alr_top`, whole design before the macroblock size limit, 1,651,791 cells, 100 macros | +141.0 ps (in `alr_cabac`), no failing endpoint | `make synth` |
 | `alr_regs` | +129.6 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
-| `alr_cd` | +329.2 ps | `make synth SYN_UNIT=cd` |
+| `alr_cd`, before `release_r` left its clock enable | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
-| `alr_fd` | +151.0 ps | `make synth SYN_UNIT=fd` |
-| `alr_rec` | +126.0 ps | `make synth SYN_UNIT=rec` |
+| `alr_fd`, restarting loop with c = 4, 165,244 cells | +115 ps | `make synth SYN_UNIT=fd` |
+| `alr_rec`, seven-stage pipeline with r = 8 | not synthesized yet (+126.0 ps on the fifteen-stage pipeline it replaced, 573,037 cells) | `make synth SYN_UNIT=rec` |
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
-| `alr_se` | +191.5 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac` | +184.4 ps | `make synth SYN_UNIT=cabac` |
+| `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
+| `alr_cabac`, with the first-group snapshot, 149,620 cells | +197.9 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal` | +9.1 ps | `make synth SYN_UNIT=nal` |
+
+No block has been placed and routed. `make pnr` and its state per block are described in
+`doc/timing.rst` (Layout).
 
 ## Known issues
 
-Each line is a feature not yet built, a missed target or a failing test, with its reason.
+Each line is a feature not yet built, a missed target, a failing test or a known weakness, with
+its reason.
 
-- The pixel pipeline meets its average (61.2 cycles per macroblock) but not its maximum (106,
-  target 96), and the frame alternating Intra 16x16 and Intra 8x8 averages 74.2 (target 64).
-  After the loop has run empty, the first macroblock issues blocks 0 and 1 alone and needs four
-  decision round trips before its last coefficient words are written. In the alternating frame
-  an Intra 8x8 macroblock has no partner, and the 32 coefficient-word writes of the Intra 16x16
-  macroblock before it delay its first commit. A queue in the coefficient writer of `alr_rec`
-  would help both and is not built.
-- `alr_rec` is enabled 56.2 cycles per macroblock at QP 37 (target 44). Its pipeline or writer
-  holds a block in almost every cycle of the loop time.
-- Reconstruction starts every candidate as soon as it is predicted and keeps only the winner's
-  results. The 4320p60 H.264/AVC intra-frame encoder chip paper, Section II, reconstructs a
-  later candidate only once its cost is known to be lower, which costs about 30 cycles per
-  round trip here and cannot meet 96 cycles for an unpaired Intra 8x8 macroblock (design review
-  case 17). The losing runs toggle the datapath of `alr_rec` without writing anything.
-- The enable duty of `alr_cabac` at QP 37 is 80.9% (target 70%). `quadrants_37` is bound by
-  entropy coding and keeps the coder clocked for most of its frame window. The macroblock size
-  limit added about 4 points: the first bins of every macroblock wait until stages 1 and 2 are
-  empty, so that the context snapshot for an abort is exact, and the clock stays on until the
-  verdict of every macroblock above the safe weight (`doc/entropy.rst`, Throughput).
-- `alr_se` sends 3.979 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
-  its plan, because it waits for the coder's verdict after every macroblock above the safe
-  weight of 1,600.
+- The pixel pipeline misses its maximum over the throughput list: 116 cycles against 96
+  (`diagonal_51`, macroblock 16), and 17 other frames pass 96. Every such macroblock follows a
+  loop that ran empty, and is counted from its transfer into `alr_fd`, so its source and
+  top-line loads and its four round trips in series fall inside its time. The average (38.9)
+  and the alternating frames (54.1) are met. `top.targets` fails on it.
+- `loop.schedule` fails on one row of the loop budget. The last macroblock of the queue, with
+  the fourth candidate winning every block, takes 96 cycles against the 93 of Fine decision,
+  Budget, because its block 2 waits 3 cycles for block 3 of the macroblock before it, which the
+  derivation leaves out. Its other 13 rows are met.
+- In `loop.schedule` the setup cycle of a block is taken as its first run minus a = 5, not
+  observed, and the check that k.0 is issued before (k-1).3 commits compares the first run of
+  k.0 with the commit report. The run monitor that checks every run against the model's costs
+  runs only in `loop.schedule`.
+- The bound on the time an opened macroblock takes to complete (324 cycles) is composed from
+  the proved per-block bounds of `fd_sched`, not proved as one property.
+- The enable duty of `alr_cabac` at QP 37 is 76.0% (target 70%). `quadrants_37` is bound by
+  entropy coding, and almost every clocked cycle of the coder takes a transfer from `alr_se`,
+  so gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by
+  less than one point and was not kept.
+- `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
+  its plan, because it waits for the coder's verdict after every macroblock that could be
+  withdrawn.
 - Stage 3 of the coder keeps no clock while the stages before it are empty, so the bit count of
   a macroblock can wait for the first bins of the next macroblock of its slice. In a frame one
   macroblock wide under target-bits rate control, macroblock r then gets its QP only once
   macroblock r - 1 has reached the coder.
-- The 12-bin miter of the whole four-bin coder against the one-bin coder is built
-  (`dv/formal/cabac/open/cabac_join.sby`), but its bounded check stalls at step 12 of the 21 or
-  more that a slice of 12 bins needs, so it is not in `make formal` and the requirement is
-  unmet. Stages 1 and 2, the bypass merge and the low update are proved. A proof of the packer
-  alone (`open/cabac_pack_bit.sby`, slices under 3,000 bits and runs under 1,000 bits) passed on
-  the packer before the macroblock abort and the I_PCM path were added, and its induction fails
-  at step 2 on the present packer, so it is not in `make formal`. `alr_cabac_emit` is checked
-  against the standard in simulation only; its check together with the packer
-  (`open/cabac_emit_pack.sby`) reaches step 8. One step of the low-update argument (a run
-  product is the sum of its partial products) is shown on paper only.
-- A macroblock above the High-profile limit of 3,200 bits is sent again as I_PCM of its
-  reconstruction (encoding rules, Macroblock size), in the model and the RTL. The abort on the
-  final-bit limit (16,000 bits) is not exercised by any test. It needs a run of about 12,800
-  outstanding bits before the macroblock, which no content is known to produce.
-- A macroblock at or below the safe weight of 1,600 could still pass the final-bit limit if a
-  run of more than 16,000 outstanding bits became final inside it. `alr_se` may then have sent
-  the next macroblock, which the abort would drop. The model stops with exit status 5 on such a
-  macroblock, and none has been seen.
+- The 12-bin miter of the four-bin coder against the one-bin coder
+  (`dv/formal/cabac/open/cabac_miter.sby`, on `alr_cabac` itself with one freely chosen stream
+  bit) does not close, so it is not in `make formal` and the first proof of the requirements is
+  unmet. Its bounded check passes depth 20 on the coder before the first-group snapshot, but
+  the first compared bit appears near step 20 and a slice needs up to 30 cycles; step 19 did
+  not finish in 12 minutes on the present coder. A Verilator run of the same harness on 4,000
+  random slices (`cabac_miter.default`) matches. `alr_cabac_emit` is checked against the
+  standard in simulation only, and the context initialization is covered by simulation only.
+- A macroblock withdrawn after a long outstanding run with bytes already out (design review
+  case 20) is tested in the coder unit test only (slices 8 and 9 of `dv/unit/cabac`). No
+  top-level content is known to build a run of thousands of outstanding bits.
+- The I_PCM form of a withdrawn macroblock is committed towards the output hold as soon as the
+  held data is dropped. No test fails without this, because the longest run tested (about
+  17,500 bits) still fits the 2,048-word hold.
+- `mb_luma_info_t` still carries `prev_flag` and `rem_mode` from `alr_fd`, although `alr_se`
+  derives both from the decided modes. They feed only a simulation check that the two
+  derivations agree while no neighbour is I_PCM.
 - The syntax reference of the `alr_se` unit test codes every macroblock as decided, so the six
   frames of `se.default` in which the model converts a macroblock to I_PCM are not compared
-  with the model's bin trace (the prepare step names them). The unit's conversions are checked
-  against the test's own reference, and the top-level cases compare them with the model.
-- `mb_luma_info_t` still carries `prev_flag` and `rem_mode` from `alr_fd`, although `alr_se`
-  now derives both from the decided modes. They feed only a simulation check that the two
-  derivations agree while no neighbour is I_PCM.
+  with the model's bin trace. The unit's conversions are checked against the test's own
+  reference, and the top-level cases compare them with the model.
 - The byte cap is conservative. The reserve covers 16 macroblocks at 3,200 bits and every later
   one at 64 bits, each with 3/2 for emulation prevention, so the floor of a 176x144 job is
   13,663 bytes although the frame coded in full takes 4,374 bytes, and at that cap 83 of its
@@ -215,19 +229,31 @@ Each line is a feature not yet built, a missed target or a failing test, with it
 - A frame in which every Intra 8x8 macroblock has a coded block pattern of 0 after a QP change
   exists only one macroblock wide (`top.qp`). In wider frames the first macroblock row always
   carries residual, because it has no top neighbour.
-- The whole design meets the period (+141.0 ps) on the RTL before the macroblock size limit (the
-  coder's abort, output hold and I_PCM path, the reconstruction store of `alr_se` and the
-  reconstruction rows of the loop) was added. It has not been synthesized since (about 2 hours
-  50 minutes). Each changed unit meets the period alone.
-- Dropping `release_r` from the clock enable of `alr_cd` is not caught by its test. By reasoning
-  the term is redundant, but this has not been proved.
-- The bypass barrier in `alr_se_byp_queue`, which holds back the bypass bins of the macroblock
-  after one that awaits its verdict, never limits in any test, because the generator does not
-  hand those bins to the queue before the verdict. A fault that disables it (mutant row 47)
-  survives `se.default` and `top.mblimit` and is waived in `dv/mutants/waivers.txt`.
-- Mutant row 38 (an extra pass of an SATD loop in `alr_fd_satd`) survives its test and is
-  waived in `dv/mutants/waivers.txt`: its extra writes fall outside the array, and the
-  equivalence proof that settled its twin, row 30, did not finish on this module.
-- `make pnr`, the gate-level simulation of the netlist and line and branch coverage have not
-  been run.
+- No top-level case has a frame wider than 1920 pixels, so the builds at MAX_WIDTH 3840, 5760
+  and 7680 are not run at their full width.
+- The whole design has not been synthesized since the macroblock size limit, the restarting
+  loop and the coder's first-group snapshot were added (about 2 hours 50 minutes a run). Each
+  changed unit meets the period alone, except `alr_rec`, whose seven-stage pipeline has not
+  been synthesized.
+- No block has completed `make pnr`. `alr_regs` reached detailed routing, and the state of every
+  block is in `doc/timing.rst` (Layout). Eight cores shared with the rest of the work placed
+  about one small block in two hours.
+- Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr` and `alr_fetch`
+  at MAX_WIDTH 1920 and fails for `alr_nal`: from cycle 7,731 bits 7 to 10 of `o_cap` are X in
+  1,836 cycles while `o_cap_valid` is high, with no value mismatch. The cause (a register read
+  before it is written, or pessimism of the cell models) is not known. `alr_cd`, `alr_chroma`,
+  `alr_fd`, `alr_rec`, `alr_se`, `alr_cabac` and `alr_top` were not simulated at gate level,
+  because Icarus runs about 90 cycles a second on 19,000 cells, so the top-level gate-level
+  test is not done.
+- `make coverage` runs outside CI, because it takes several hours. Its figures come from every
+  unit variant with `top.basic` and `top.narrow`; the other top-level variants have not run
+  under coverage, so the abort and reset bins of the top-level cover group are unhit and the
+  script fails on them. The other unhit bins and the reachable holes (lines of
+  `alr_cabac_emit`, `alr_fd_sched`, `alr_chroma_out`, `alr_fetch`, `alr_nal` and `alr_rc`) are
+  listed in `doc/verification.rst`. Verilator 5.052 never counts a case item or an `if` arm
+  whose only statement is `return`, and such lines are excluded as not measured.
+- Mutant rows 38 and 46 survive their tests and are waived in `dv/mutants/waivers.txt`, each
+  with its reason: row 38 writes outside its array (and Yosys with read_slang drops the whole
+  faulty datapath, so an equivalence proof cannot settle it), and row 46 reads lanes that do
+  not exist.
 - `top.targets` fails: it enforces the targets above that are still missed.
