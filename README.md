@@ -109,6 +109,7 @@ is reported without failing the run.
 | Capped frames, bytes in the ring against BYTE_CAP | never above | never above, in every capped case | `make test` (`top.cap`, `model_ffmpeg.cap`) |
 | Bits of a macroblock in the model's stream | at most 3,200 | at most 3,200, noise at QP 0 to 22 sent as I_PCM where needed | `make test` (`model_ffmpeg.pcm`) |
 | Bits of a macroblock against its weight 2R + B | at most 3,200 when the weight is at most 1,600 | at most the weight plus 1,344 | `make bound` |
+| Final bits of a macroblock sent on without its verdict, from its run and its own bits | at most 16,000 | at most 15,744 | `make bound` |
 | Push floor of a 176x144 job in one slice, and the frame at that cap | (stated, no target) | 13,663 bytes, 83 of 99 macroblocks reduced, 1,684 bytes written | `make test` (`top.cap`) |
 | Pixel-pipeline cycles per macroblock, average over the throughput list | at most 64 | 38.9 | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 116 | `make test` (`top.perf`) |
