@@ -268,10 +268,25 @@ Synthesis
 ---------
 
 ``make synth SYN_UNIT=rec`` maps the unit onto ASAP7 and times it at the slow corner with the
-533 MHz clock. The run on the seven-stage pipeline had not finished its technology mapping when
-this manual was written, so this pipeline has no cell count or slack yet. The figures of the
-fifteen-stage pipeline it replaced (573,037 cells, worst setup slack 126.0 ps) are the limits
-for the new one: the cell count must not grow and every path must meet the period.
+533 MHz clock. The last run was made on the seven-stage pipeline before the shared table of six
+multipliers, which only removes a select in front of each multiply. It gives 533,492 cells
+(573,037 for the fifteen-stage pipeline it replaced) and 66,191 square micrometres.
+
+=================== ========= ===================================================================
+Part                Slack ps  Worst path
+=================== ========= ===================================================================
+``alr_rec_fwd``     -1.1      ``i_blk`` (input port, 562.8 ps input delay) to ``row_a_r``
+``alr_rec_dequant`` +31.8     ``inject_quad_r`` through the second-pass selection to ``o_deq``
+``alr_rec_quant``   +50.8     ``prod_r`` to ``o_level``
+``alr_rec_dc``      +62.0     ``mf_r`` to ``prod_r``
+``alr_rec_inv``     +63.4     ``row_out_r`` to ``col_out_r``
+``alr_rec``         +396.4    ``meta_r`` to ``o_blk_ready``
+=================== ========= ===================================================================
+
+One endpoint fails by 1.1 ps: stage 1 of the forward transform, which forms the residual and
+two butterfly levels straight from the input port under the 30% input delay of the SDC. It
+must be fixed in the RTL, by moving the second row level into stage 2 or by registering the
+residual, and the unit synthesized again. That run was not made.
 
 The stages are cut so that each holds one multiply or at most five chained additions of about
 16 bits. Four choices keep the multiplies within the period. The QP is split into ``QP / 6``
