@@ -209,11 +209,15 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 ``alr_nal``     31,675   4,309        +9.1         ``i_flush`` to ``o_busy``
 =============== ======== ============ ============ ================================================
 
-The other units were timed alone by the same target on their present RTL: ``alr_fd`` +151.0 ps,
-``alr_rec`` +126.0 ps (with the reconstruction rows), ``alr_cabac`` +184.4 ps (with the
-macroblock abort, output hold and I_PCM path, on the stage 2 range loop), ``alr_rc`` +47.1 ps
-(``i_bits`` to ``total_r``) and ``alr_se`` +191.5 ps (with the reconstruction store and the I_PCM
-resend). The ``alr_chroma`` row is the unit with its reconstruction rows. Its worst path did not
+The other units were timed alone by the same target. ``alr_fd`` with the restarting loop and
+the four-cycle cost has +115 ps (``i_coef_slot_free`` to ``o_busy``, 165,244 cells).
+``alr_rec`` with the seven-stage pipeline (533,492 cells, on the RTL before its six multipliers
+were shared by both transform sizes) misses by 1.1 ps, from the ``i_blk`` input through the
+residual and two row levels of stage 1 into ``u_fwd/row_a_r``, under the 562.8 ps input delay
+of a unit alone. Moving the second row level into stage 2, or registering the residual, is the
+fix, and has not been made. ``alr_cabac`` with the first-group snapshot has +197.9 ps (into
+``o_busy``, 149,620 cells), ``alr_se`` with the run-long wait +147.4 ps (518,037 cells), and
+``alr_rc`` +47.1 ps (``i_bits`` to ``total_r``). The ``alr_chroma`` row is the unit with its reconstruction rows. Its worst path did not
 change, but its slack fell from +144.7 ps, and the cause has not been traced. ``alr_regs`` with the slice-count check and
 the push floor has +129.6 ps (``i_pwdata`` to ``value_ok_r``). The ``alr_cd`` row above is the
 unit before its clock enable and block-size rule changed, which give +329.2 ps on the path into

@@ -147,7 +147,7 @@ state of the RTL they were taken on.
 | `alr_cd`, before `release_r` left its clock enable | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
 | `alr_fd`, restarting loop with c = 4, 165,244 cells | +115 ps | `make synth SYN_UNIT=fd` |
-| `alr_rec`, seven-stage pipeline with r = 8 | not synthesized yet (+126.0 ps on the fifteen-stage pipeline it replaced, 573,037 cells) | `make synth SYN_UNIT=rec` |
+| `alr_rec`, seven-stage pipeline with r = 8, 533,492 cells | -1.1 ps (stage 1 from the `i_blk` input, see known issues) | `make synth SYN_UNIT=rec` |
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
@@ -234,8 +234,13 @@ its reason.
   and 7680 are not run at their full width.
 - The whole design has not been synthesized since the macroblock size limit, the restarting
   loop and the coder's first-group snapshot were added (about 2 hours 50 minutes a run). Each
-  changed unit meets the period alone, except `alr_rec`, whose seven-stage pipeline has not
-  been synthesized.
+  changed unit meets the period alone, except `alr_rec` and `alr_cd` (below).
+- `alr_rec` alone misses the period by 1.1 ps (`make synth SYN_UNIT=rec`, on the seven-stage
+  pipeline before its multipliers were shared by both transform sizes). The path runs from the
+  `i_blk` input, under the 562.8 ps input delay of a unit alone, through the residual and two
+  row levels of stage 1. Moving the second row level into stage 2 or registering the residual
+  is the fix, and has not been made. `alr_cd` has not been synthesized since `release_r` left
+  its clock enable.
 - No block has completed `make pnr`. `alr_regs` reached detailed routing, and the state of every
   block is in `doc/timing.rst` (Layout). Eight cores shared with the rest of the work placed
   about one small block in two hours.
