@@ -93,5 +93,24 @@ synth:
 	  || grep -m1 -E "^ +[0-9]+ +[0-9.E+]+ cells$$" $$stat
 	grep "Chip area for top module" $$stat || grep "Chip area for module '.alr_$(SYN_UNIT)'" $$stat
 
+# place and route at both corners, one block after another: make pnr PNR_UNIT=regs
+PNR_UNITS ?= regs nal rc nbr fetch cabac_hpc
+PNR_UNIT  ?= $(PNR_UNITS)
+PNR_DIR    = $(abspath $(BUILD))/pnr
+
+.PHONY: pnr
+pnr:
+	@failed=""
+	for unit in $(PNR_UNIT); do
+	  mkdir -p $(PNR_DIR)/$$unit
+	  echo "pnr alr_$$unit"
+	  $(MAKE) --no-print-directory -C $(PNR_DIR)/$$unit -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$$unit LAYOUT=1 WORK_HOME=$(PNR_DIR)/$$unit \
+	    NUM_CORES=$(JOBS) finish > $(PNR_DIR)/$$unit/flow.log 2>&1 \
+	    || { tail -20 $(PNR_DIR)/$$unit/flow.log; failed="$$failed $$unit"; }
+	done
+	$(PYTHON) syn/pnr_table.py $(addprefix $(PNR_DIR)/,$(PNR_UNIT))
+	[ -z "$$failed" ] || { echo "flow failed:$$failed"; exit 1; }
+
 coverage: $(if $(wildcard dv/model/Makefile),model)
 	dv/bin/coverage $(UNIT_TESTS)

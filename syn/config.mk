@@ -5,7 +5,11 @@ UNIT ?= top
 export PLATFORM = asap7
 export DESIGN_NAME = alr_$(UNIT)
 export DESIGN_NICKNAME = alr_$(UNIT)$(SIZE_TAG)
-export VERILOG_FILES = $(addprefix $(ALR_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(ALR_ROOT)/rtl/$(UNIT)/files.f))
+FILE_LIST = $(ALR_ROOT)/rtl/$(UNIT)/files.f
+ifneq ($(filter cabac_hpc%,$(UNIT)),)
+FILE_LIST = $(ALR_ROOT)/rtl/cabac/hpc.f
+endif
+export VERILOG_FILES = $(addprefix $(ALR_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(FILE_LIST)))
 export VERILOG_DEFINES = -D SYNTHESIS -D ALR_ASAP7
 ifeq ($(UNIT),top)
 export VERILOG_TOP_PARAMS ?= MAX_WIDTH 7680 READ_OUTSTANDING 8
@@ -32,3 +36,14 @@ export PLACE_DENSITY ?= 0.55
 export SKIP_LAST_GASP ?= 1
 
 ALR_RAMS = fakeram_256x128 fakeram_256x64 fakeram7_256x32
+
+# layout settings, used by make pnr
+export POST_FINAL_REPORT_TCL = $(ALR_ROOT)/syn/pnr_report.tcl
+
+ifdef LAYOUT
+ifeq ($(UNIT),fetch)
+# the row buffer at MAX_WIDTH 7680 is 92 macros, too large to lay out here
+export VERILOG_TOP_PARAMS = MAX_WIDTH 1920
+SIZE_TAG = _1920
+endif
+endif
