@@ -94,7 +94,7 @@ synth:
 	grep "Chip area for top module" $$stat || grep "Chip area for module '.alr_$(SYN_UNIT)'" $$stat
 
 # place and route at both corners, one block after another: make pnr PNR_UNIT=regs
-PNR_UNITS ?= regs nal rc nbr fetch cabac_hpc
+PNR_UNITS ?= regs cabac_hpc_range nbr cabac_hpc_window rc fetch nal
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_DIR    = $(abspath $(BUILD))/pnr
 

@@ -231,6 +231,157 @@ in 31 cycles (38 in a frame one macroblock wide) against its budget of 48.
 ``alr_se`` splits its item FIFO bitwise over two ``alr_fifo`` instances of half the width,
 pushed and popped together, because the single 6,384-bit array was refused by synthesis.
 
+Layout
+------
+
+Blocks are placed and routed by ``make pnr``, which runs the stock flow of the OpenROAD flow
+scripts from synthesis to the final report on one block at a time. It reads the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. ``make pnr PNR_UNIT=<unit>`` lays
+out ``alr_<unit>`` into ``pnr/<unit>/`` of the build folder. Without ``PNR_UNIT`` the target runs
+``alr_regs``, ``alr_cabac_hpc_range``, ``alr_nbr``, ``alr_cabac_hpc_window``, ``alr_rc``,
+``alr_fetch`` and ``alr_nal`` one after another. Every run is timed at the slow corner
+(WC, SS at 0.63 V and 100 °C) and the fast corner (BC, FF at 0.77 V and 25 °C). The flow repairs
+setup and hold at both corners with no margin after clock tree synthesis and again after global
+routing, and the clock is propagated from clock tree synthesis on.
+
+After the flow's own final report, ``syn/pnr_report.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``
+hook) writes ``6_layout.rpt``. It holds the worst slack, the total negative slack and the number
+of failing endpoints for setup and hold at each corner, because the flow's report merges the
+corners into one figure. It also holds the cell count without fill and tap cells, and the number
+of signal nets that connect two or more pins and have no wire. ``syn/pnr_table.py`` then collects
+that file, the area and utilization of ``6_report.log``, the last violation count of the detailed
+router in ``5_2_route.log`` and the WC power of ``6_finish.rpt`` into one table. A missing report
+or line fails the target, and so does a block with an unrouted net, a router DRC violation or a
+negative slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Clock and port delays
+     - ``syn/constraint.sdc`` as in Constraints above, with no exception, so the reset net is
+       timed after it is buffered
+   * - ``CORE_UTILIZATION``
+     - 40%
+   * - ``PLACE_DENSITY``
+     - 0.55
+   * - ``SKIP_LAST_GASP``
+     - 1
+   * - Routing layers
+     - M2 to M7, clock nets from M4 (platform defaults)
+   * - Memory macros
+     - the fakeram LEFs and LIBs of ``syn/config.mk``, placed by the flow's macro placer with
+       ``MACRO_PLACE_HALO = 2 2``
+   * - Threads
+     - ``JOBS`` (``NUM_CORES`` of the flow)
+
+Some blocks are laid out at a reduced size or as their parts, and ``syn/config.mk`` selects these
+settings only when ``make pnr`` sets ``LAYOUT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Block
+     - Setting
+   * - ``alr_fetch``
+     - MAX_WIDTH 1920 (design ``alr_fetch_1920``). At MAX_WIDTH 7680 the row buffer alone is
+       92 macros.
+   * - ``alr_cabac_hpc_range``, ``alr_cabac_hpc_window``
+     - Top modules from ``rtl/cabac/hpc.f``. The whole four-bin core ``alr_cabac_hpc`` has
+       97,203 cells, 76,839 of them in its context store (``u_ctx``), so its range stage, which
+       holds the worst path of the design, and its bin window are laid out alone.
+
+A part laid out alone sees its ports through the same 30% input and output delays, as a unit
+does in synthesis.
+
+Results
+~~~~~~~
+
+The runs were made at nice level 5 with ``JOBS=3`` and the memory of the flow capped at 15 GB
+by ``prlimit --as``, on a shared eight-core machine under a load of 15 to 35. ``alr_regs`` was
+run first. The other blocks were queued after it, the range stage first because it holds the
+worst path and the rest by cell count.
+
+``alr_regs`` was the only block to reach detailed routing (``make pnr PNR_UNIT=regs``). It has
+19,426 cells after synthesis. Its detailed routing had not finished, so it has no routed result
+and no row of the final table. Its figures up to global routing are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Stage of ``alr_regs``
+     - Result
+   * - Floorplan
+     - Die of 82.7 µm x 82.7 µm, 2,607 µm² of cells at 40% utilization
+   * - Clock tree synthesis and repair
+     - 834 endpoints with hold violations repaired by 2,128 hold buffers, one setup endpoint
+       repaired, 2,901 µm² at 45% utilization
+   * - Global routing and repair
+     - No setup or hold violation at either corner. Worst setup slack +6.4 ps (``size_mbs_r[4]``
+       to the output ``o_pslverr``), worst hold slack +8.9 ps (``floor_margin_bins_r[17]`` to
+       ``floor_slices_bins_r[15]``), both from the flow's merged report of the two corners on
+       estimated wire parasitics
+   * - Detailed routing
+     - 4,074 violations after the first pass, repair passes running
+
+Most of the hold buffers sit on paths from input ports, whose 20 ps minimum delay is shorter than
+the insertion delay of the clock tree.
+
+Not laid out
+~~~~~~~~~~~~
+
+The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 17 55
+
+   * - Block
+     - Cells
+     - Reason
+   * - ``alr_cabac_hpc_range``
+     - 4,470
+     - Queued behind ``alr_regs`` and not started
+   * - ``alr_nbr``
+     - 2,209
+     - Queued and not started
+   * - ``alr_cabac_hpc_window``
+     - 13,196
+     - Queued and not started
+   * - ``alr_rc``
+     - 22,481
+     - Queued and not started
+   * - ``alr_fetch`` at MAX_WIDTH 1920
+     - not synthesized at this size (39,379 at MAX_WIDTH 7680)
+     - Queued and not started
+   * - ``alr_nal``
+     - 31,675
+     - Queued and not started
+   * - ``alr_cabac_hpc``
+     - 97,203
+     - Past 40,000 cells. Its context store alone (76,839 cells) exceeds the memory of this
+       machine, so only its range stage and bin window are queued.
+   * - ``alr_cabac``
+     - above 97,203
+     - Contains ``alr_cabac_hpc``
+   * - ``alr_cd``
+     - 85,380, measured before its clock enable and block-size rule changed
+     - Past 40,000 cells, with no size parameter that reduces it
+   * - ``alr_chroma``
+     - 209,921
+     - Past 40,000 cells, with no size parameter that reduces it
+   * - ``alr_fd``, ``alr_rec``, ``alr_se``
+     - not measured in this run
+     - Not attempted
+   * - ``alr_top``
+     - 1,651,791
+     - Exceeds this machine (about 60,000 cells take 18 GB). The count is from the whole-design
+       run above, before the macroblock size limit.
+
 Not run
 -------
 
