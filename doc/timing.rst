@@ -369,7 +369,7 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - above 97,203
      - Contains ``alr_cabac_hpc``
    * - ``alr_cd``
-     - 85,380, measured before its clock enable and block-size rule changed
+     - 84,732
      - Past 40,000 cells, with no size parameter that reduces it
    * - ``alr_chroma``
      - 209,921
