@@ -305,31 +305,48 @@ by ``prlimit --as``, on a shared eight-core machine under a load of 15 to 35. ``
 run first. The other blocks were queued after it, the range stage first because it holds the
 worst path and the rest by cell count.
 
-``alr_regs`` was the only block to reach detailed routing (``make pnr PNR_UNIT=regs``). It has
-19,426 cells after synthesis. Its detailed routing had not finished, so it has no routed result
-and no row of the final table. Its figures up to global routing are given below.
+Slacks are in picoseconds, as the worst slack and the total negative slack at each corner, on
+parasitics extracted from the routed layout. The power is OpenSTA's total at WC and is given for
+information only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 16 9 9 6 9 9 9 9 5 8 7 14
 
-   * - Stage of ``alr_regs``
-     - Result
-   * - Floorplan
-     - Die of 82.7 µm x 82.7 µm, 2,607 µm² of cells at 40% utilization
-   * - Clock tree synthesis and repair
-     - 834 endpoints with hold violations repaired by 2,128 hold buffers, one setup endpoint
-       repaired, 2,901 µm² at 45% utilization
-   * - Global routing and repair
-     - No setup or hold violation at either corner. Worst setup slack +6.4 ps (``size_mbs_r[4]``
-       to the output ``o_pslverr``), worst hold slack +8.9 ps (``floor_margin_bins_r[17]`` to
-       ``floor_slices_bins_r[15]``), both from the flow's merged report of the two corners on
-       estimated wire parasitics
-   * - Detailed routing
-     - 4,074 violations after the first pass, repair passes running
+   * - Block
+     - Cells
+     - Area (µm²)
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted nets
+     - Power (mW)
+     - Measured by
+   * - ``alr_regs``
+     - 22,140
+     - 2,901
+     - 45%
+     - +69.4 / 0
+     - +62.0 / 0
+     - +488.9 / 0
+     - +10.0 / 0
+     - 0
+     - 0
+     - 2.42
+     - ``make pnr PNR_UNIT=regs``
 
-Most of the hold buffers sit on paths from input ports, whose 20 ps minimum delay is shorter than
-the insertion delay of the clock tree.
+``alr_regs`` meets every condition of the layout. It has 19,426 cells after synthesis, and the
+clock tree synthesis adds 2,128 hold buffers for 834 endpoints. Most of them sit on paths from
+input ports, whose 20 ps minimum delay is shorter than the insertion delay of the clock tree. The
+worst setup path runs from ``size_mbs_r[0]`` to the output ``o_pslverr``. The detailed router
+found 4,074 violations after its first pass and none after its last. The whole run took
+2 hours 23 minutes, with a peak of 7.0 GB in detailed routing.
+
+The range stage ``alr_cabac_hpc_range`` was started after ``alr_regs`` and had not finished
+(``make pnr PNR_UNIT=cabac_hpc_range``). The blocks queued behind it were not started.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -345,7 +362,7 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Reason
    * - ``alr_cabac_hpc_range``
      - 4,470
-     - Queued behind ``alr_regs`` and not started
+     - Started after ``alr_regs``, not finished
    * - ``alr_nbr``
      - 2,209
      - Queued and not started

@@ -52,7 +52,8 @@ def unit_figures(unit_dir):
 
     finish_path = os.path.join(reports, "6_finish.rpt")
     finish = read(finish_path)
-    wc_power = finish.split("Corner: WC", 1)
+    # path reports also name the corner, so look only after the power heading
+    wc_power = finish.rsplit("report_power", 1)[-1].split("Corner: WC", 1)
     if len(wc_power) != 2:
         raise LookupError(f"no power at corner WC in {finish_path}")
     figures["power"] = float(find(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", wc_power[1].split("Corner:")[0],
