@@ -380,17 +380,19 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Queued and not started
    * - ``alr_cabac_hpc``
      - 97,203
-     - Past 40,000 cells. Its context store alone (76,839 cells) exceeds the memory of this
-       machine, so only its range stage and bin window are queued.
+     - Past 40,000 cells. Its context store alone (76,839 cells) would need about 23 GB at the
+       rate of 18 GB for 60,000 cells, so only its range stage and bin window are queued.
    * - ``alr_cabac``
      - above 97,203
      - Contains ``alr_cabac_hpc``
    * - ``alr_cd``
      - 84,732
-     - Past 40,000 cells, with no size parameter that reduces it
+     - Past 40,000 cells and above the memory of this machine, with no size parameter that
+       reduces it
    * - ``alr_chroma``
      - 209,921
-     - Past 40,000 cells, with no size parameter that reduces it
+     - Past 40,000 cells and above the memory of this machine, with no size parameter that
+       reduces it
    * - ``alr_fd``, ``alr_rec``, ``alr_se``
      - not measured in this run
      - Not attempted
