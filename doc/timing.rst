@@ -393,7 +393,11 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - 209,921
      - Past 40,000 cells and above the memory of this machine, with no size parameter that
        reduces it
-   * - ``alr_fd``, ``alr_rec``, ``alr_se``
+   * - ``alr_fd``
+     - 166,285
+     - Past 40,000 cells and above the memory of this machine, with no size parameter that
+       reduces it
+   * - ``alr_rec``, ``alr_se``
      - not measured in this run
      - Not attempted
    * - ``alr_top``
