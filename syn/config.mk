@@ -42,7 +42,7 @@ export POST_FINAL_REPORT_TCL = $(ALR_ROOT)/syn/pnr_report.tcl
 
 ifdef LAYOUT
 ifeq ($(UNIT),fetch)
-# the row buffer at MAX_WIDTH 7680 is 92 macros, too large to lay out here
+# the row buffer at MAX_WIDTH 7680 is 92 macros, too large for one layout
 export VERILOG_TOP_PARAMS = MAX_WIDTH 1920
 SIZE_TAG = _1920
 endif
