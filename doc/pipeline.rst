@@ -141,8 +141,9 @@ Macroblock size). ``alr_rec`` writes luma rows 0 to 15 and ``alr_chroma`` chroma
 each under the same free flags and before the info record of its part. A row write carries the
 row number, 16 byte enables and 128 bits, with byte ``i`` the sample of column ``i``. A chroma
 row holds the Cb row in bytes 0 to 7 and the Cr row in bytes 8 to 15. A read slot stays not
-free until its macroblock can no longer be withdrawn: at once when its weight is within the safe
-bound, and otherwise at the coder's commit verdict.
+free until its macroblock can no longer be withdrawn: at once when the macroblock is not
+awaited, and otherwise at the coder's commit verdict (see Syntax elements for the rule that
+makes a macroblock awaited).
 
 Bin channels
 ------------
@@ -153,7 +154,9 @@ number of bypass bins that follow it in coding order, so the coder takes that ma
 bypass channel after coding it. Entry 0 of a regular transfer and bit 0 of a bypass transfer
 are the first in coding order. A slice starts with ``REG_SLICE_START`` carrying
 ``slice_info_t`` and ends with ``REG_SLICE_END`` carrying it again. The last regular entry of
-each macroblock is its ``end_of_slice_flag`` (``REG_TERMINATE``) with ``mb_end`` set. The
+each macroblock is its ``end_of_slice_flag`` (``REG_TERMINATE``) with ``mb_end`` set, and
+with ``waited`` set when ``alr_se`` waits for the verdict of that macroblock. ``alr_cabac``
+raises ``o_run_long`` to ``alr_se`` while its outstanding run is 8,192 bits or more. The
 samples of an I_PCM macroblock follow its ``mb_type`` bin and terminate bin as 384
 ``REG_PCM`` entries, each with one sample in ``pcm`` and ``bin`` set on the last. The coder
 answers every macroblock with one verdict in coding order (``o_verdict_valid``, and
