@@ -345,8 +345,12 @@ worst setup path runs from ``size_mbs_r[0]`` to the output ``o_pslverr``. The de
 found 4,074 violations after its first pass and none after its last. The whole run took
 2 hours 23 minutes, with a peak of 7.0 GB in detailed routing.
 
-The range stage ``alr_cabac_hpc_range`` was started after ``alr_regs`` and had not finished
-(``make pnr PNR_UNIT=cabac_hpc_range``). The blocks queued behind it were not started.
+The first run of the range stage (``make pnr PNR_UNIT=cabac_hpc_range``, 4,090 cells after
+synthesis) stopped in clock tree synthesis. Setup repair left one endpoint at -1.2 ps (from
+-77.3 ps on 16 endpoints) in lane 0 ``unit_in`` of ``g_path[0]``, and hold repair found 406
+endpoints down to -150.3 ps, mostly the ``group_r`` registers behind the input ports, and
+stopped when it reached the flow's limit on inserted buffers. A second run, with more room for
+hold buffers, was not made. The blocks queued behind it were not started.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -362,7 +366,7 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Reason
    * - ``alr_cabac_hpc_range``
      - 4,470
-     - Started after ``alr_regs``, not finished
+     - Stopped in clock tree synthesis at the limit on hold buffers
    * - ``alr_nbr``
      - 2,209
      - Queued and not started
