@@ -416,11 +416,13 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
 Not run
 -------
 
-* The whole-design run has not been repeated since the byte cap, the reconstruction of every
-  candidate and the stage 3 hold of ``alr_cabac`` were added. Each changed unit meets the period
-  alone (table above).
+* The whole-design run has not been repeated since the macroblock size limit, the restarting
+  loop and the first-group snapshot of ``alr_cabac`` were added. Each changed unit meets the
+  period alone except ``alr_rec`` (-1.1 ps, see above), and ``alr_cd`` has not been synthesized
+  since its clock enable changed.
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
-* Placement, routing, the fast corner and gate-level simulation of the netlist have not been
-  run.
+* Placement, routing and the fast corner were run on ``alr_regs`` only, and started on the
+  range stage of ``alr_cabac_hpc``, which stopped in clock tree synthesis (see Layout). The
+  gate-level simulation of the synthesized netlists is described in the verification manual.

@@ -154,8 +154,12 @@ state of the RTL they were taken on.
 | `alr_cabac`, with the first-group snapshot, 149,620 cells | +197.9 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal` | +9.1 ps | `make synth SYN_UNIT=nal` |
 
-No block has been placed and routed. `make pnr` and its state per block are described in
-`doc/timing.rst` (Layout).
+`alr_regs` (19,426 cells after synthesis, 22,140 placed) passes `make pnr PNR_UNIT=regs`: every
+net routed, no router DRC violation, and worst setup and hold slack of +69.4 ps and +62.0 ps at
+the slow corner and +488.9 ps and +10.0 ps at the fast corner, 2.42 mW at the slow corner from
+OpenSTA for information. Blocks past 40,000 cells are laid out unit by unit: `alr_cabac_hpc` as
+its range stage and its bin window, and `alr_fetch` at MAX_WIDTH 1920 (`doc/timing.rst`,
+Layout).
 
 ## Known issues
 
@@ -241,9 +245,13 @@ its reason.
   row levels of stage 1. Moving the second row level into stage 2 or registering the residual
   is the fix, and has not been made. `alr_cd` has not been synthesized since `release_r` left
   its clock enable.
-- No block has completed `make pnr`. `alr_regs` reached detailed routing, and the state of every
-  block is in `doc/timing.rst` (Layout). Eight cores shared with the rest of the work placed
-  about one small block in two hours.
+- Only `alr_regs` has completed `make pnr`. The range stage of `alr_cabac_hpc` (4,090 cells)
+  stopped in clock tree synthesis at the flow's limit on inserted hold buffers, with 406 hold
+  endpoints down to -150.3 ps behind its input ports and one setup endpoint at -1.2 ps, after one
+  attempt. `alr_nbr`, the bin window of `alr_cabac_hpc`, `alr_rc`, `alr_nal` and `alr_fetch` at
+  MAX_WIDTH 1920 were queued and not started, because one small block took over two hours on
+  the eight cores shared with the rest of the work. The larger units are listed with their cell
+  counts in `doc/timing.rst` (Layout).
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr` and `alr_fetch`
   at MAX_WIDTH 1920 and fails for `alr_nal`: from cycle 7,731 bits 7 to 10 of `o_cap` are X in
   1,836 cycles while `o_cap_valid` is high, with no value mismatch. The cause (a register read
