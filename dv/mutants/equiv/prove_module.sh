@@ -34,9 +34,9 @@ for file in "$@"; do
 done
 yosys -q -l "$work/yosys.log" -p "
   read_slang -D SYNTHESIS --top $module ${gold[*]}
-  prep -top $module; ${PREP_EXTRA:-} flatten; rename $module gold; design -stash gold
+  prep -top $module; flatten; rename $module gold; design -stash gold
   read_slang -D SYNTHESIS --top $module ${gate[*]}
-  prep -top $module; ${PREP_EXTRA:-} flatten; rename $module gate; design -stash gate
+  prep -top $module; flatten; rename $module gate; design -stash gate
   design -copy-from gold -as gold gold; design -copy-from gate -as gate gate
   equiv_make gold gate equiv; hierarchy -top equiv
   equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert"
