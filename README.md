@@ -266,8 +266,9 @@ its reason.
   `alr_cabac_emit`, `alr_fd_sched`, `alr_chroma_out`, `alr_fetch`, `alr_nal` and `alr_rc`) are
   listed in `doc/verification.rst`. Verilator 5.052 never counts a case item or an `if` arm
   whose only statement is `return`, and such lines are excluded as not measured.
-- Mutant rows 38 and 46 survive their tests and are waived in `dv/mutants/waivers.txt`, each
-  with its reason: row 38 writes outside its array (and Yosys with read_slang drops the whole
-  faulty datapath, so an equivalence proof cannot settle it), and row 46 reads lanes that do
-  not exist.
+- Mutant rows 38, 46 and 67 survive their tests and are waived in `dv/mutants/waivers.txt`,
+  one more than the two the project allows. Rows 38 and 67 write outside their arrays, and
+  Yosys with read_slang either drops the whole faulty datapath or does not finish the
+  equivalence proof. Row 46 reads lanes that do not exist. Rows 71 and 73 are proved
+  equivalent.
 - `top.targets` fails: it enforces the targets above that are still missed.
