@@ -1344,12 +1344,46 @@ from each. The fault is the first of 14 fixed operators (``==`` and ``!=`` swapp
 ``<=``, a condition negated, ``&`` and ``|`` swapped, ``~`` dropped) that applies to the line,
 tried from a position given by the row number. A fifth argument (``control`` or ``data``) draws
 every row from one class, which is used only to bring a unit back to half control lines. Rows
-are committed before they run, later draws only add rows, and a row leaves the table only when
-it does not build or its line is gone.
+are committed before they run, and later draws only add rows. A row never leaves the table.
+When its line is rewritten, the same fault moves to the line that now does the same job, and
+the row keeps its number, its fault and its class.
 
 Every unit has at least five rows, and ``alr_fd``, ``alr_rec``, ``alr_se`` and ``alr_cabac``
 at least eight. Rows 78 to 82 were drawn on control lines so that every unit has at least half
 of its rows on control lines.
+
+Ten rows had left the table earlier, without a record of whether their tests caught them, and
+are back with their original faults. Rows 17, 18 and 19 were drawn from the first range stage
+and bin window before those files were committed, and left when drawing was limited to the files
+of a unit's file list. Their lines are unchanged in the committed files, apart from the line
+numbers. Rows 22, 23 and 24 left when the one-bin coder gave way to the four-bin range coder, and
+rows 28 and 29 when the block scheduler of ``alr_fd`` was rewritten. Rows 47 and 50 left when
+their lines were removed. No fault was redrawn or rewritten. Each row now lies on the line below.
+
+==== ========================= ============================================================
+Row  Present line              Job of the original line
+==== ========================= ============================================================
+17   ``alr_cabac_hpc_range``   Ready of the group register, the same line
+18   ``alr_cabac_hpc_range``   Load of the output count and results, the same line
+19   ``alr_cabac_hpc_window``  Write loop of the window entries, the same line
+22   ``alr_cabac_merge``       A terminate bin of value 1 flushes. The one-bin sequencer
+                               tested the bin, the merge now sets the flush flag from it
+23   ``alr_cabac``             Busy while a bin is offered on either channel, now while one
+                               is taken on either channel
+24   ``alr_cabac_hpc_range``   rMPS as the range less rLPS, now the difference that gives it
+28   ``alr_fd_sched``          Readiness of block 2, the same condition as row 79
+29   ``alr_fd_sched``          Launch of the decided candidate into reconstruction, now the
+                               load of the older slot's decision
+47   ``alr_se_reg_queue``      Barrier set at the macroblock marked as above the safe weight.
+                               The bypass queue lost its barrier, and the barrier of the
+                               regular queue is the one left
+50   ``alr_cabac_hpc_window``  The first group after a reset or flush starts a macroblock.
+                               The front's boundary flag is gone, and the window's
+                               first-group flag now does this
+==== ========================= ============================================================
+
+Rows 17, 18, 22, 23, 24, 28, 29, 47 and 50 are caught by their tests. Row 19 survives
+``cabac.stall`` and is proved equivalent (below).
 
 ========== ==== ======= ==== ====== ========== ======
 Unit       Rows Control Data Killed Equivalent Waived
@@ -1357,15 +1391,15 @@ Unit       Rows Control Data Killed Equivalent Waived
 alr_regs   5    3       2    5      0          0
 alr_fetch  5    3       2    4      1          0
 alr_cd     5    3       2    5      0          0
-alr_fd     10   5       5    7      3          0
+alr_fd     12   7       5    9      3          0
 alr_rec    8    4       4    7      1          0
 alr_chroma 5    3       2    4      1          0
 alr_nbr    5    3       2    5      0          0
 alr_rc     6    3       3    6      0          0
-alr_se     8    4       4    7      1          0
-alr_cabac  10   5       5    9      0          1
+alr_se     9    5       4    8      1          0
+alr_cabac  17   9       8    15     1          1
 alr_nal    5    3       2    5      0          0
-Total      72   39      33   64     7          1
+Total      82   46      36   73     8          1
 ========== ==== ======= ==== ====== ========== ======
 
 Two rows survived the variant first named for them and now name the variant that catches them.
@@ -1387,24 +1421,25 @@ before and after. Yosys reads both with ``read_slang``, and ``equiv_make``, ``eq
 register equal. An unproven signal, a tool error or a row whose line has changed fails the
 proof.
 
-==== ==================== =================================================================
-Row  Module               Reason
-==== ==================== =================================================================
-3    ``join_line_probe``  The function ``join_line``, which ``alr_chroma`` calls at one place,
-                          is the same before and after.
-7    ``alr_fetch_axi``    With ``page_left`` equal to ``beats`` the clamp assigns the value
-                          that ``beats`` already holds.
-30   ``alr_fd_satd``      The extra pass writes ``residual[8]``, outside the vector.
-38   ``alr_fd_satd``      The extra pass writes ``abs_r[64]`` to ``abs_r[71]``, outside the
-                          array.
-67   ``alr_fd_satd``      The extra pass writes ``col2_r[8]``, outside the array.
-71   ``alr_rec_fwd``      The extra pass writes ``o[8]`` to ``o[11]``, outside the vector.
-73   ``alr_se_byp_queue`` With eight or more bins queued both forms take eight lanes, and
-                          with fewer both take the count.
-==== ==================== =================================================================
+==== ========================== =================================================================
+Row  Module                     Reason
+==== ========================== =================================================================
+3    ``join_line_probe``        The function ``join_line``, which ``alr_chroma`` calls at one place,
+                                is the same before and after.
+7    ``alr_fetch_axi``          With ``page_left`` equal to ``beats`` the clamp assigns the value
+                                that ``beats`` already holds.
+19   ``alr_cabac_hpc_window``   The extra pass writes ``entry_r[12]``, outside the array.
+30   ``alr_fd_satd``            The extra pass writes ``residual[8]``, outside the vector.
+38   ``alr_fd_satd``            The extra pass writes ``abs_r[64]`` to ``abs_r[71]``, outside the
+                                array.
+67   ``alr_fd_satd``            The extra pass writes ``col2_r[8]``, outside the array.
+71   ``alr_rec_fwd``            The extra pass writes ``o[8]`` to ``o[11]``, outside the vector.
+73   ``alr_se_byp_queue``       With eight or more bins queued both forms take eight lanes, and
+                                with fewer both take the count.
+==== ========================== =================================================================
 
 A write through an index outside an array does nothing (IEEE 1800-2017, section 7.4.6). The
-proofs of rows 38 and 67 pass ``--no-implicit-memories`` to ``read_slang``, so every array is
+proofs of rows 19, 38 and 67 pass ``--no-implicit-memories`` to ``read_slang``, so every array is
 read as plain registers and each constant index is resolved at elaboration, where an index
 outside the array selects no register. With memory inference the faulty writes become ports of
 the memory at addresses 64 to 71, and ``memory_map`` followed by ``opt`` leaves 3 cells of the
@@ -1444,6 +1479,9 @@ and layouts shared its eight cores (a load of 14 to 25), starting from an empty 
      - 17 min 34 s
    * - Row 31 on ``loop.schedule`` and row 81 on ``cabac.short``
      - 87 s and 98 s
+   * - The ten rows brought back (17 to 19, 22 to 24, 28, 29, 47 and 50), at ``JOBS=8`` so four
+       rows side by side, at a load of about 5
+     - 2 min 40 s
 
 The whole table therefore takes about 93 minutes at ``JOBS=2``. The proofs of rows 38 and 67
 took between 30 s and about 8 minutes each at this load. ``.ci/run`` leaves ``JOBS`` at

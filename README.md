@@ -132,6 +132,7 @@ is reported without failing the run.
 | Bits and PSNR Y against the exhaustive search, QP 51 | at most 3% more, at most 0.1 dB lower | 1.36% more, 0.067 dB lower | `make test` (`model_ffmpeg.efficiency`) |
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
+| Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
 | Line and branch coverage per unit, over every unit variant and 15 of the 18 top-level variants | at least 90% each | lowest 99.6% lines (`alr_cabac`, `alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 168 of 192 cover bins hit, the other 24 listed with their reasons | `make coverage` (runs of its script, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
@@ -304,7 +305,7 @@ its reason.
   loop passes read lanes that do not exist, which the language reads as X, and an `if` on X
   takes its else branch, so no simulation can catch it. No equivalence proof holds, because a
   synthesis tool may resolve the X to 1 and clear the path (one unproven bit, bit 3 of the
-  path). Rows 3, 7, 30, 38, 67, 71 and 73 are proved equivalent.
+  path). Rows 3, 7, 19, 30, 38, 67, 71 and 73 are proved equivalent.
 - Mutant row 31 shows that the flush and reset of `loop.default` do not catch valid bits of the
   inverse transform kept through them. Only `loop.schedule` catches it.
 - A frame whose every macroblock passes the limit of 3,200 bits and is sent again as I_PCM
