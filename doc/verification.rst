@@ -1076,7 +1076,10 @@ first bit and the run of 1s of the emit stage to the pending bits of the stream,
 given to its final bits, and the followed bit of the descriptors to the followed bit of the
 stream. It is split into the tasks ``counts`` and ``followed`` in the same way as
 ``cabac_std_stream``. No segment passes a macroblock limit, so there is no abort, and no slice holds I_PCM
-samples, as in every slice of 12 bins.
+samples, as in every slice of 12 bins. The start token, the chunks, the end token and the
+followed bit of the descriptors come from ``fv_cabac_emit_drive``, which ``fv_cabac_emit_std``
+shares. After the driver was shared, the job passed again in 36 s of wall time (``counts`` 35 s,
+``followed`` 33 s, side by side) at a load average between 5 and 16.
 
 The three jobs are proved by induction of depth 1 with smtbmc bitwuzla, so they hold for slices
 of any number of bins or segments. The bit counts of the harnesses have 12 bits and every slice

@@ -31,19 +31,18 @@ module fv_cabac_emit_std
   localparam logic [1:0] BIN_TERMINATE = 2'd2;
   localparam int unsigned WIDE = LOW_W + CHUNK_W;
 
-  typedef enum logic [1:0] {
-    FEED_START = 2'd0,
-    FEED_BINS  = 2'd1,
-    FEED_END   = 2'd2,
-    FEED_DONE  = 2'd3
-  } feed_e;
-
-  logic                    first_r = 1'b1;
-  logic      [COUNT_W-1:0] position_r;
-  feed_e                   feed_r;
-  logic                    chunk_valid;
-  logic                    coded;
-  seg_info_t               info;
+  logic                first_r = 1'b1;
+  logic  [COUNT_W-1:0] position_r;
+  feed_e               feed;
+  logic                coded;
+  logic                desc_valid;
+  desc_t               desc;
+  logic  [COUNT_W-1:0] given_before;
+  logic  [COUNT_W-1:0] given;
+  logic                known_before;
+  logic                known;
+  logic                value;
+  logic  [COUNT_W-1:0] place;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -52,10 +51,7 @@ module fv_cabac_emit_std
     end
   end
 
-  // one slice: its start token, segments up to the one with the flush, its end token
-  assign chunk_valid = (feed_r == FEED_START) || (feed_r == FEED_END)
-      || ((feed_r == FEED_BINS) && i_valid);
-  assign coded = (feed_r == FEED_BINS) && i_valid;
+  assign place = position_r - 1'b1;
 
   // range, low and events of the standard, and the bin-serial low of the four-bin coder
   logic      [IRANGE_W-1:0] range_r;
@@ -134,41 +130,13 @@ module fv_cabac_emit_std
     standard_nxt = state;
   end
 
-  always_comb begin
-    info           = '0;
-    info.shift     = shift;
-    info.stop      = stop;
-    info.mb_end    = i_mb_end;
-    info.bin_total = SEG_BINS_W'(i_count);
-    info.slice     = i_slice;
-    unique case (feed_r)
-      FEED_START: info.kind = SEG_START;
-      FEED_END:   info.kind = SEG_END;
-      default:    info.kind = SEG_BINS;
-    endcase
-    if (feed_r != FEED_BINS) begin
-      info.shift     = '0;
-      info.stop      = 1'b0;
-      info.mb_end    = 1'b0;
-      info.bin_total = '0;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      feed_r     <= FEED_START;
       range_r    <= IRANGE_W'(510);
       low_r      <= '0;
       events_r   <= '0;
       standard_r <= '0;
     end else begin
-      if (chunk_valid) begin
-        unique case (feed_r)
-          FEED_START: feed_r <= FEED_BINS;
-          FEED_BINS:  feed_r <= stop ? FEED_END : FEED_BINS;
-          default:    feed_r <= FEED_DONE;
-        endcase
-      end
       if (coded) begin
         range_r    <= range_nxt;
         low_r      <= wide[LOW_W-1:0];
@@ -178,90 +146,30 @@ module fv_cabac_emit_std
     end
   end
 
-  logic                 desc_valid;
-  logic                 desc_pending;
-  desc_t                desc;
-  logic                 bits_valid;
-  mb_bits_t             bits;
-  logic                 verdict_valid;
-  logic                 verdict_pcm;
-  logic                 verdict_due;
-  logic                 restore;
-  logic     [LOW_W-1:0] restore_low;
-  logic                 run_long;
-
-  alr_cabac_emit u_emit (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_flush        (1'b0),
-      .i_chunk_valid  (chunk_valid),
-      .i_chunk        (coded ? wide[WIDE-1:LOW_W] : '0),
-      .i_info         (info),
-      .i_pcm          ('0),
-      .i_low          (wide[LOW_W-1:0]),
-      .o_desc_valid   (desc_valid),
-      .o_desc_pending (desc_pending),
-      .o_desc         (desc),
-      .o_bits_valid   (bits_valid),
-      .o_bits         (bits),
-      .o_verdict_valid(verdict_valid),
-      .o_verdict_pcm  (verdict_pcm),
-      .o_verdict_due  (verdict_due),
-      .o_restore      (restore),
-      .o_restore_low  (restore_low),
-      .o_run_long     (run_long)
+  fv_cabac_emit_drive #(
+      .COUNT_W(COUNT_W)
+  ) u_drive (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_chunk       (wide[WIDE-1:LOW_W]),
+      .i_shift       (shift),
+      .i_stop        (stop),
+      .i_mb_end      (i_mb_end),
+      .i_low         (wide[LOW_W-1:0]),
+      .i_bin_total   (SEG_BINS_W'(i_count)),
+      .i_slice       (i_slice),
+      .i_position    (position_r),
+      .o_feed        (feed),
+      .o_coded       (coded),
+      .o_desc_valid  (desc_valid),
+      .o_desc        (desc),
+      .o_given_before(given_before),
+      .o_given       (given),
+      .o_known_before(known_before),
+      .o_known       (known),
+      .o_value       (value)
   );
-
-  // The descriptors leave out the first bit of the slice, so descriptor bit k is bit k + 1 of
-  // the standard's stream. The followed bit is taken from the descriptor that holds it.
-  logic [COUNT_W-1:0] place;
-  logic [COUNT_W-1:0] given_r;
-  logic [COUNT_W-1:0] given;
-  logic [COUNT_W-1:0] desc_length;
-  logic [COUNT_W-1:0] offset;
-  logic               desc_bit;
-  logic               holds;
-  logic               known_r;
-  logic               value_r;
-  logic               known;
-  logic               value;
-
-  function automatic logic bit_of(desc_t bits, logic [COUNT_W-1:0] index);
-    if (bits.lead_valid && (index == '0)) begin
-      return bits.lead_bit;
-    end else if (index < COUNT_W'(bits.lead_valid) + COUNT_W'(bits.run_length)) begin
-      return !bits.lead_bit;
-    end
-    return bits.tail[TAIL_W-1-32'(index-COUNT_W'(bits.lead_valid)-COUNT_W'(bits.run_length))];
-  endfunction
-
-  assign place = position_r - 1'b1;
-
-  always_comb begin
-    desc_length = '0;
-    if (desc_valid && (desc.kind == DESC_BITS)) begin
-      desc_length = COUNT_W'(desc.lead_valid) + COUNT_W'(desc.run_length)
-          + COUNT_W'(desc.tail_length);
-    end
-    given    = given_r + desc_length;
-    offset   = place - given_r;
-    desc_bit = bit_of(desc, offset);
-    holds    = (place >= given_r) && (place < given);
-    known    = known_r || holds;
-    value    = known_r ? value_r : desc_bit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      given_r <= '0;
-      known_r <= 1'b0;
-      value_r <= 1'b0;
-    end else begin
-      given_r <= given;
-      known_r <= known;
-      value_r <= value;
-    end
-  end
 
   // the stream bit at the followed place as each side holds it now
   logic [COUNT_W-1:0] head_place;
@@ -271,10 +179,10 @@ module fv_cabac_emit_std
   logic               standard_bit;
   logic               core_bit;
 
-  assign head_valid = u_emit.head_valid_r;
-  assign head_place = u_emit.head_dropped_r ? '0 : given + 1'b1;
-  assign pending    = COUNT_W'(head_valid && !u_emit.head_dropped_r) + COUNT_W'(u_emit.ones_r);
-  assign total      = given + COUNT_W'(u_emit.events_r) + pending;
+  assign head_valid = u_drive.u_emit.head_valid_r;
+  assign head_place = u_drive.u_emit.head_dropped_r ? '0 : given + 1'b1;
+  assign pending    = COUNT_W'(head_valid && !u_drive.u_emit.head_dropped_r) + COUNT_W'(u_drive.u_emit.ones_r);
+  assign total = given + COUNT_W'(u_drive.u_emit.events_r) + pending;
 
   always_comb begin
     if (position_r < standard_r.written) begin
@@ -325,7 +233,7 @@ module fv_cabac_emit_std
       assume (32'(events_r) + SHIFT_MAX + 1 < EVENTS_LIMIT);
     end
     // macroblocks stay below the size limit, so none is aborted
-    assume (!u_emit.abort);
+    assume (!u_drive.u_emit.abort);
   end
 
   always_comb begin
@@ -345,51 +253,51 @@ module fv_cabac_emit_std
       if (events_r == '0) begin
         assert (standard_r == '0 && low_r == '0);
       end
-      if (u_emit.desc_valid_r) begin
-        assert (desc.kind == ((feed_r == FEED_DONE) ? DESC_END
-            : (feed_r == FEED_BINS && events_r == '0) ? DESC_START : DESC_BITS)
-            || (feed_r == FEED_BINS && events_r == '0 && desc.kind == DESC_BITS));
+      if (u_drive.u_emit.desc_valid_r) begin
+        assert (desc.kind == ((feed == FEED_DONE) ? DESC_END
+            : (feed == FEED_BINS && events_r == '0) ? DESC_START : DESC_BITS)
+            || (feed == FEED_BINS && events_r == '0 && desc.kind == DESC_BITS));
       end
       if (desc_valid && (desc.kind == DESC_BITS)) begin
-        assert (34'(given_r) + 34'(desc.lead_valid) + 34'(desc.run_length) + 34'(desc.tail_length)
+        assert (34'(given_before) + 34'(desc.lead_valid) + 34'(desc.run_length) + 34'(desc.tail_length)
                 <= 34'(events_r));
       end
-      assert (u_emit.ones_r <= OUTSTANDING_W'(events_r));
-      assert (u_emit.fv_events_r == (OUTSTANDING_W + 1)'(events_r));
-      assert (!u_emit.restore_r);
-      assert (u_emit.ones_snap_r <= OUTSTANDING_W'(events_r));
-      if (feed_r == FEED_START) begin
+      assert (u_drive.u_emit.ones_r <= OUTSTANDING_W'(events_r));
+      assert (u_drive.u_emit.fv_events_r == (OUTSTANDING_W + 1)'(events_r));
+      assert (!u_drive.u_emit.restore_r);
+      assert (u_drive.u_emit.ones_snap_r <= OUTSTANDING_W'(events_r));
+      if (feed == FEED_START) begin
         assert (events_r == '0 && standard_r == '0 && low_r == '0 && range_r == IRANGE_W'(510));
-        assert (given_r == '0 && !known_r && !desc_valid);
-        assert (!u_emit.head_valid_r && !u_emit.head_dropped_r && u_emit.ones_r == '0);
-      end else if (feed_r == FEED_BINS) begin
-        assert (u_emit.first_r == (events_r == '0));
+        assert (given_before == '0 && !known_before && !desc_valid);
+        assert (!u_drive.u_emit.head_valid_r && !u_drive.u_emit.head_dropped_r && u_drive.u_emit.ones_r == '0);
+      end else if (feed == FEED_BINS) begin
+        assert (u_drive.u_emit.first_r == (events_r == '0));
       end
-      if (u_emit.first_r) begin
-        assert (!head_valid && !u_emit.head_dropped_r && u_emit.ones_r == '0 && given == '0);
+      if (u_drive.u_emit.first_r) begin
+        assert (!head_valid && !u_drive.u_emit.head_dropped_r && u_drive.u_emit.ones_r == '0 && given == '0);
       end
-      assert (u_emit.events_r == (events_r != '0));
+      assert (u_drive.u_emit.events_r == (events_r != '0));
       assert (standard_r.known == (position_r < standard_r.written));
       assert (known == (place < given));
       if (standard_r.outstanding != '0) begin
         assert (standard_r.low < LOW_W'(512));
-        assert (feed_r != FEED_BINS || low_r == standard_r.low + LOW_W'(512));
+        assert (feed != FEED_BINS || low_r == standard_r.low + LOW_W'(512));
         assert (head_valid && (head_place == standard_r.written));
-        assert (u_emit.ones_r == OUTSTANDING_W'(standard_r.outstanding - 1'b1));
+        assert (u_drive.u_emit.ones_r == OUTSTANDING_W'(standard_r.outstanding - 1'b1));
       end else begin
-        assert (feed_r != FEED_BINS || low_r == standard_r.low);
+        assert (feed != FEED_BINS || low_r == standard_r.low);
         if (head_valid) begin
           assert (head_place < standard_r.written);
         end
       end
-      if (u_emit.head_dropped_r) begin
+      if (u_drive.u_emit.head_dropped_r) begin
         assert (head_valid && (given == '0));
       end
       if (position_r < events_r) begin
         assert (standard_bit == core_bit);
       end
-      if (feed_r inside {FEED_END, FEED_DONE}) begin
-        assert (!head_valid && u_emit.ones_r == '0);
+      if (feed inside {FEED_END, FEED_DONE}) begin
+        assert (!head_valid && u_drive.u_emit.ones_r == '0);
         assert (standard_r.outstanding == '0);
         assert (given + 1'b1 == standard_r.written);
       end
@@ -397,7 +305,7 @@ module fv_cabac_emit_std
         assert (value == standard_r.value);
       end
     end
-    cover (!first_r && (feed_r == FEED_DONE) && (events_r > COUNT_W'(40)));
+    cover (!first_r && (feed == FEED_DONE) && (events_r > COUNT_W'(40)));
   end
 `else
   a_emit_std_bit :
@@ -425,19 +333,19 @@ module fv_cabac_emit_std
   a_emit_std_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || first_r)
     standard_r.outstanding != '0 |-> head_valid && (head_place == standard_r.written)
-        && (u_emit.ones_r == OUTSTANDING_W'(standard_r.outstanding - 1'b1)))
+        && (u_drive.u_emit.ones_r == OUTSTANDING_W'(standard_r.outstanding - 1'b1)))
   else
     $error(
         "head at %0d with %0d ones, the standard has %0d outstanding bits at %0d",
         head_place,
-        u_emit.ones_r,
+        u_drive.u_emit.ones_r,
         standard_r.outstanding,
         standard_r.written
     );
 
   a_emit_std_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || first_r)
-    (total == events_r) && ((feed_r != FEED_DONE) || (given + 1'b1 == standard_r.written)))
+    (total == events_r) && ((feed != FEED_DONE) || (given + 1'b1 == standard_r.written)))
   else
     $error(
         "%0d bits given and %0d pending, the standard has written %0d",

@@ -24,19 +24,18 @@ module fv_cabac_emit_stream
     input logic        [   COUNT_W-1:0] i_position
 );
 
-  typedef enum logic [1:0] {
-    FEED_START = 2'd0,
-    FEED_BINS  = 2'd1,
-    FEED_END   = 2'd2,
-    FEED_DONE  = 2'd3
-  } feed_e;
-
-  logic                    first_r = 1'b1;
-  logic      [COUNT_W-1:0] position_r;
-  feed_e                   feed_r;
-  logic                    chunk_valid;
-  logic                    coded;
-  seg_info_t               info;
+  logic                first_r = 1'b1;
+  logic  [COUNT_W-1:0] position_r;
+  feed_e               feed;
+  logic                coded;
+  logic                desc_valid;
+  desc_t               desc;
+  logic  [COUNT_W-1:0] given_before;
+  logic  [COUNT_W-1:0] given;
+  logic                known_before;
+  logic                known;
+  logic                value;
+  logic  [COUNT_W-1:0] place;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -45,75 +44,31 @@ module fv_cabac_emit_stream
     end
   end
 
-  // one slice: its start token, chunks up to the one with the stop bit, its end token
-  assign chunk_valid = (feed_r == FEED_START) || (feed_r == FEED_END)
-      || ((feed_r == FEED_BINS) && i_valid);
-  assign coded = (feed_r == FEED_BINS) && i_valid;
+  assign place = position_r - 1'b1;
 
-  always_comb begin
-    info           = '0;
-    info.shift     = i_shift;
-    info.stop      = i_stop;
-    info.mb_end    = i_mb_end;
-    info.bin_total = i_bin_total;
-    info.slice     = i_slice;
-    unique case (feed_r)
-      FEED_START: info.kind = SEG_START;
-      FEED_END:   info.kind = SEG_END;
-      default:    info.kind = SEG_BINS;
-    endcase
-    if (feed_r != FEED_BINS) begin
-      info.shift     = '0;
-      info.stop      = 1'b0;
-      info.mb_end    = 1'b0;
-      info.bin_total = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      feed_r <= FEED_START;
-    end else if (chunk_valid) begin
-      unique case (feed_r)
-        FEED_START: feed_r <= FEED_BINS;
-        FEED_BINS:  feed_r <= i_stop ? FEED_END : FEED_BINS;
-        default:    feed_r <= FEED_DONE;
-      endcase
-    end
-  end
-
-  logic                 desc_valid;
-  logic                 desc_pending;
-  desc_t                desc;
-  logic                 bits_valid;
-  mb_bits_t             bits;
-  logic                 verdict_valid;
-  logic                 verdict_pcm;
-  logic                 verdict_due;
-  logic                 restore;
-  logic     [LOW_W-1:0] restore_low;
-  logic                 run_long;
-
-  alr_cabac_emit u_emit (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_flush        (1'b0),
-      .i_chunk_valid  (chunk_valid),
-      .i_chunk        (coded ? i_chunk : '0),
-      .i_info         (info),
-      .i_pcm          ('0),
-      .i_low          (i_low),
-      .o_desc_valid   (desc_valid),
-      .o_desc_pending (desc_pending),
-      .o_desc         (desc),
-      .o_bits_valid   (bits_valid),
-      .o_bits         (bits),
-      .o_verdict_valid(verdict_valid),
-      .o_verdict_pcm  (verdict_pcm),
-      .o_verdict_due  (verdict_due),
-      .o_restore      (restore),
-      .o_restore_low  (restore_low),
-      .o_run_long     (run_long)
+  fv_cabac_emit_drive #(
+      .COUNT_W(COUNT_W)
+  ) u_drive (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_chunk       (i_chunk),
+      .i_shift       (i_shift),
+      .i_stop        (i_stop),
+      .i_mb_end      (i_mb_end),
+      .i_low         (i_low),
+      .i_bin_total   (i_bin_total),
+      .i_slice       (i_slice),
+      .i_position    (position_r),
+      .o_feed        (feed),
+      .o_coded       (coded),
+      .o_desc_valid  (desc_valid),
+      .o_desc        (desc),
+      .o_given_before(given_before),
+      .o_given       (given),
+      .o_known_before(known_before),
+      .o_known       (known),
+      .o_value       (value)
   );
 
   logic [COUNT_W-1:0] length;
@@ -137,57 +92,6 @@ module fv_cabac_emit_stream
       .o_value     (stream_value)
   );
 
-  // The descriptors leave out the first bit of the slice, so descriptor bit k is bit k + 1 of
-  // the stream. The followed bit is taken from the descriptor that holds it.
-  logic [COUNT_W-1:0] place;
-  logic [COUNT_W-1:0] given_r;
-  logic [COUNT_W-1:0] given;
-  logic [COUNT_W-1:0] desc_length;
-  logic [COUNT_W-1:0] offset;
-  logic               desc_bit;
-  logic               holds;
-  logic               known_r;
-  logic               value_r;
-  logic               known;
-  logic               value;
-
-  function automatic logic bit_of(desc_t bits, logic [COUNT_W-1:0] index);
-    if (bits.lead_valid && (index == '0)) begin
-      return bits.lead_bit;
-    end else if (index < COUNT_W'(bits.lead_valid) + COUNT_W'(bits.run_length)) begin
-      return !bits.lead_bit;
-    end
-    return bits.tail[TAIL_W-1-32'(index-COUNT_W'(bits.lead_valid)-COUNT_W'(bits.run_length))];
-  endfunction
-
-  assign place = position_r - 1'b1;
-
-  always_comb begin
-    desc_length = '0;
-    if (desc_valid && (desc.kind == DESC_BITS)) begin
-      desc_length = COUNT_W'(desc.lead_valid) + COUNT_W'(desc.run_length)
-          + COUNT_W'(desc.tail_length);
-    end
-    given    = given_r + desc_length;
-    offset   = place - given_r;
-    desc_bit = bit_of(desc, offset);
-    holds    = (place >= given_r) && (place < given);
-    known    = known_r || holds;
-    value    = known_r ? value_r : desc_bit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      given_r <= '0;
-      known_r <= 1'b0;
-      value_r <= 1'b0;
-    end else begin
-      given_r <= given;
-      known_r <= known;
-      value_r <= value;
-    end
-  end
-
 `ifdef FORMAL
   // chunks of a stream that stays within its code interval: the first bit is a 0 that no carry
   // reaches, a carry finds a head, and the chunk with the stop bit holds the terminate bin's 7
@@ -210,13 +114,13 @@ module fv_cabac_emit_stream
       assume (32'(length) + SHIFT_MAX + 1 < EVENTS_LIMIT);
     end
     // macroblocks stay below the size limit, so none is aborted
-    assume (!u_emit.abort);
+    assume (!u_drive.u_emit.abort);
   end
 
   logic [COUNT_W-1:0] pending;
 
-  assign pending = COUNT_W'(u_emit.head_valid_r && !u_emit.head_dropped_r)
-      + COUNT_W'(u_emit.ones_r);
+  assign pending = COUNT_W'(u_drive.u_emit.head_valid_r && !u_drive.u_emit.head_dropped_r)
+      + COUNT_W'(u_drive.u_emit.ones_r);
 
   // The invariants without the followed bit. The task that checks the followed bit assumes
   // them, because the task without it proves them on their own.
@@ -226,39 +130,39 @@ module fv_cabac_emit_stream
     counts_ok = position_r != '0;
     counts_ok &= final_place <= length;
     counts_ok &= !stream_head || (final_place < length);
-    counts_ok &= u_emit.ones_r <= OUTSTANDING_W'(length);
-    counts_ok &= u_emit.ones_snap_r <= OUTSTANDING_W'(length);
-    counts_ok &= u_emit.fv_events_r == (OUTSTANDING_W + 1)'(length);
-    counts_ok &= !u_emit.restore_r;
-    counts_ok &= u_emit.events_r == (length != '0);
-    if (u_emit.desc_valid_r) begin
-      counts_ok &= (desc.kind == ((feed_r == FEED_DONE) ? DESC_END
-          : (feed_r == FEED_BINS && length == '0) ? DESC_START : DESC_BITS))
-          || (feed_r == FEED_BINS && length == '0 && desc.kind == DESC_BITS);
+    counts_ok &= u_drive.u_emit.ones_r <= OUTSTANDING_W'(length);
+    counts_ok &= u_drive.u_emit.ones_snap_r <= OUTSTANDING_W'(length);
+    counts_ok &= u_drive.u_emit.fv_events_r == (OUTSTANDING_W + 1)'(length);
+    counts_ok &= !u_drive.u_emit.restore_r;
+    counts_ok &= u_drive.u_emit.events_r == (length != '0);
+    if (u_drive.u_emit.desc_valid_r) begin
+      counts_ok &= (desc.kind == ((feed == FEED_DONE) ? DESC_END
+          : (feed == FEED_BINS && length == '0) ? DESC_START : DESC_BITS))
+          || (feed == FEED_BINS && length == '0 && desc.kind == DESC_BITS);
     end
     if (desc_valid && (desc.kind == DESC_BITS)) begin
-      counts_ok &= 34'(given_r) + 34'(desc.lead_valid) + 34'(desc.run_length)
+      counts_ok &= 34'(given_before) + 34'(desc.lead_valid) + 34'(desc.run_length)
           + 34'(desc.tail_length) <= 34'(length);
     end
-    if (feed_r == FEED_START) begin
+    if (feed == FEED_START) begin
       counts_ok &= (length == '0) && (final_place == '0) && !stream_head;
-      counts_ok &= (given_r == '0) && !known_r && !desc_valid;
-      counts_ok &= !u_emit.head_valid_r && !u_emit.head_dropped_r && (u_emit.ones_r == '0);
-    end else if (feed_r == FEED_BINS) begin
-      counts_ok &= u_emit.first_r == (length == '0);
+      counts_ok &= (given_before == '0) && !known_before && !desc_valid;
+      counts_ok &= !u_drive.u_emit.head_valid_r && !u_drive.u_emit.head_dropped_r && (u_drive.u_emit.ones_r == '0);
+    end else if (feed == FEED_BINS) begin
+      counts_ok &= u_drive.u_emit.first_r == (length == '0);
     end
     if (length == '0) begin
       counts_ok &= (final_place == '0) && !stream_head;
-      counts_ok &= !u_emit.head_valid_r && !u_emit.head_dropped_r && (u_emit.ones_r == '0);
+      counts_ok &= !u_drive.u_emit.head_valid_r && !u_drive.u_emit.head_dropped_r && (u_drive.u_emit.ones_r == '0);
       counts_ok &= given == '0;
     end
 
     // the head and the run of 1s are the pending bits of the stream
-    counts_ok &= u_emit.head_valid_r == stream_head;
-    counts_ok &= u_emit.head_dropped_r == (stream_head && (final_place == '0));
+    counts_ok &= u_drive.u_emit.head_valid_r == stream_head;
+    counts_ok &= u_drive.u_emit.head_dropped_r == (stream_head && (final_place == '0));
     counts_ok &= given == ((final_place == '0) ? '0 : final_place - 1'b1);
     counts_ok &= given + COUNT_W'(length != '0) + pending == length;
-    if (feed_r inside {FEED_END, FEED_DONE}) begin
+    if (feed inside {FEED_END, FEED_DONE}) begin
       counts_ok &= !stream_head && (final_place == length);
     end
   end
@@ -280,22 +184,22 @@ module fv_cabac_emit_stream
         assert (counts_ok);
       end
     end
-    cover (!first_r && (feed_r == FEED_DONE) && (length > COUNT_W'(40)));
+    cover (!first_r && (feed == FEED_DONE) && (length > COUNT_W'(40)));
   end
 `else
   logic [COUNT_W-1:0] pending;
 
-  assign pending = COUNT_W'(u_emit.head_valid_r && !u_emit.head_dropped_r)
-      + COUNT_W'(u_emit.ones_r);
+  assign pending = COUNT_W'(u_drive.u_emit.head_valid_r && !u_drive.u_emit.head_dropped_r)
+      + COUNT_W'(u_drive.u_emit.ones_r);
 
   a_emit_stream_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || first_r)
-    (u_emit.head_valid_r == stream_head)
-        && (u_emit.head_dropped_r == (stream_head && (final_place == '0))))
+    (u_drive.u_emit.head_valid_r == stream_head)
+        && (u_drive.u_emit.head_dropped_r == (stream_head && (final_place == '0))))
   else
     $error(
         "head %0d of the emit stage, the stream has %0d at %0d",
-        u_emit.head_valid_r,
+        u_drive.u_emit.head_valid_r,
         stream_head,
         final_place
     );

@@ -145,6 +145,14 @@ package fv_cabac_std_pkg;
     return after;
   endfunction
 
+  // one slice as the emit harnesses feed it
+  typedef enum logic [1:0] {
+    FEED_START = 2'd0,
+    FEED_BINS  = 2'd1,
+    FEED_END   = 2'd2,
+    FEED_DONE  = 2'd3
+  } feed_e;
+
   // bin kinds of the harnesses
   localparam logic [1:0] STD_REGULAR = 2'd0;
   localparam logic [1:0] STD_BYPASS = 2'd1;

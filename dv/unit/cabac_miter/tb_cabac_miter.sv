@@ -164,7 +164,7 @@ module tb_cabac_miter;
     std_want   = 1'b0;
     @(negedge clk);
     forever begin
-      if (!std_rst_n || (u_emit_std.feed_r == 2'd3)) begin
+      if (!std_rst_n || (u_emit_std.feed == 2'd3)) begin
         if (std_rst_n) begin
           std_slices++;
         end

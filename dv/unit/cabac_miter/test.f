@@ -13,6 +13,7 @@ dv/formal/cabac/fv_cabac_miter.sv
 dv/formal/cabac_hpc/fv_cabac_hpc_ref_pkg.sv
 dv/formal/cabac/fv_cabac_std_pkg.sv
 dv/formal/cabac/fv_cabac_join.sv
+dv/formal/cabac/fv_cabac_emit_drive.sv
 dv/formal/cabac/fv_cabac_emit_std.sv
 dv/formal/cabac/fv_cabac_stream.sv
 dv/formal/cabac/fv_cabac_emit_stream.sv
