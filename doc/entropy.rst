@@ -689,7 +689,8 @@ packer's restore input and the alignment in front of I_PCM samples freely. The
 times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
-while other work kept the machine's load average between 7 and 20 on its 8 cores, and
+while other work kept the machine's load average between 7 and 20 on its 8 cores (the present
+``cabac_merge`` with the tokens between 10 and 17, 64 s of process time), and
 ``cabac_pack_bit`` in a run of every coder job two at a time at a load average between 13 and 19.
 In such a run at a load average of 34, ``cabac_pack_bit`` took 767 s. ``cabac_std_stream``,
 ``cabac_stream_segment``, ``cabac_emit_stream`` and ``cabac_low_product`` were timed in one run
@@ -702,17 +703,21 @@ Job                                     Property, engine and depth              
                                         outstanding run is at most the events of the    4 s
                                         slice and below 2^33 - 8. Induction of depth 2
                                         and a bounded check of depth 20, smtbmc yices
-``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results, proved,
-                                        any bypass groups and any credit. Every bypass  63 s
-                                        bin leaves in stream order, a regular bin
-                                        leaves only after the bypass bins of the bin
-                                        before it, the bins of a group leave once each,
-                                        in lane order, each regular bin keeps the
-                                        range, shift and LPS flag of its result, a
-                                        bypass run takes the range left by the regular
-                                        bin before it, and a segment holds at most 8
-                                        bypass bins. Induction of depth 1, smtbmc
-                                        bitwuzla
+``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results  proved,
+                                        and slice tokens, any bypass groups and any     105 s
+                                        credit. Every bypass bin leaves in stream
+                                        order, a regular bin leaves only after the
+                                        bypass bins of the bin before it, the bins of a
+                                        group leave once each, in lane order, each
+                                        regular bin keeps the range, shift and LPS
+                                        flag of its result, a bypass run takes the
+                                        range left by the regular bin before it, and a
+                                        segment holds at most 8 bypass bins. A token
+                                        leaves as one segment of its own kind, slice
+                                        and I_PCM fields, without bins, once the group
+                                        before it is out, and every group or token
+                                        leaves the coded FIFO with its last segment.
+                                        Induction of depth 1, smtbmc bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
                                         the rules below. The terms stage holds the      15 s
                                         addends, run products and positions of its
@@ -841,8 +846,19 @@ than the 16 that the bypass buffer holds. The induction holds because the testbe
 asserts how the merge's state follows the bins already checked: the buffer holds the next bins
 of the stream and nothing above its count, the run still owed, the lane reached in the head
 group and the range of the last regular bin equal their counterparts in the testbench, and a
-group that is partly taken has been at the head since the cycle before. Slice tokens and
-``i_flush`` are not driven in this job. The outstanding proof assumes a slice has fewer than
+group that is partly taken has been at the head since the cycle before, and the coded FIFO
+pops only in a cycle that issues a segment.
+
+Slice tokens of every kind (slice start, slice end and I_PCM sample) may stand at the head of the
+coded FIFO between two groups, with any slice and sample fields. The segment of a token must
+carry the token's kind and fields, no bin, bypass run, flush, stop or macroblock end, and must
+leave while the harness owes no bypass bin and no lane of a group, that is after every bin of
+the group before it and before any bin of the group behind it. The head must leave the FIFO in
+the cycle that issues its last segment (at once for a token) and in no other. A slice start sets
+the harness's range back to 510, as it does the merge's. ``i_flush`` is not driven in this job,
+so a restore after an abort is not covered. Copies of the merge whose token stays at the head
+after its segment, whose token segment drops the last-sample flag, and which takes only the
+slice start for a token each fail the induction step. The outstanding proof assumes a slice has fewer than
 2^33 - 8 renormalization events, which the bound above gives.
 
 ``cabac_low`` assumes segments that follow the rules below. For the segments that the merge
@@ -915,9 +931,13 @@ Job                               Concurrent assertions                    Left 
 ``cabac/cabac_merge``             ``alr_cabac_merge``: ``a_bypass_order``, The equality of the merge's run
                                   ``a_regular_order``,                     owed, lane and range with the
                                   ``a_segment_fields``,                    harness's copies. It only
-                                  ``a_segment_bypass`` and                 strengthens the induction, and a
-                                  ``a_buffer_stream``. Its group rule as   wrong value shows in the order or
-                                  ``a_coded_count``                        fields of a later segment
+                                  ``a_segment_bypass``,                    strengthens the induction, and a
+                                  ``a_buffer_stream`` and                  wrong value shows in the order or
+                                  ``a_token_clean``. Its group rule as     fields of a later segment. The
+                                  ``a_coded_count``                        kind, slice and sample fields of a
+                                                                           token's segment and the pop of the
+                                                                           head with its last segment, which
+                                                                           no assertion of the merge checks
 ``cabac/cabac_low``               ``alr_cabac_low``: ``a_terms``,          None
                                   ``a_tree``, ``a_split_add``,
                                   ``a_low_serial``, ``a_chunk_serial``,

@@ -941,7 +941,8 @@ into the parts below, and the table gives the state of each.
      - ``cabac_hpc/cabac_hpc_contexts``, ``cabac_hpc/cabac_hpc_update``
      - proved, in ``make formal``
    * - a
-     - Stage 3 keeps the bin order and updates low and the chunk as the bin-serial update of the
+     - Stage 3 keeps the bin order, passes every slice token in its place between the bins with
+       its kind and fields, and updates low and the chunk as the bin-serial update of the
        standard
      - ``cabac_merge``, ``cabac_low``, ``cabac_low_tree``, ``cabac_low_serial``,
        ``cabac_low_place``, ``cabac_low_run``, ``cabac_low_product``
@@ -1013,9 +1014,8 @@ into the parts below, and the table gives the state of each.
 
 The jobs under ``dv/formal/cabac/open`` are not part of ``make formal``: those that are not
 finished, and ``front_rank``, which is too slow for it. The four-bin coder is not proved
-against the one-bin coder, because the merge's handling of the slice tokens is not proved, the
-slice is shown to reach the packer within a bound in ``make formal`` but not to pass the merge or
-the hold.
+against the one-bin coder, because the slice is shown to reach the packer within a bound in
+``make formal`` but not to pass the merge or the hold.
 
 The harnesses share ``fv_cabac_std_pkg``, which holds the low register, the outstanding count,
 PutBit, EncodeBypass and EncodeFlush of clause 9.3.4 of the standard, written from the standard,
@@ -1079,7 +1079,7 @@ stream. It is split into the tasks ``counts`` and ``followed`` in the same way a
 samples, as in every slice of 12 bins. The start token, the chunks, the end token and the
 followed bit of the descriptors come from ``fv_cabac_emit_drive``, which ``fv_cabac_emit_std``
 shares. After the driver was shared, the job passed again in 36 s of wall time (``counts`` 35 s,
-``followed`` 33 s, side by side) at a load average between 5 and 16.
+``followed`` 33 s, side by side) at a load average that rose from 4 to 16 during the run.
 
 The three jobs are proved by induction of depth 1 with smtbmc bitwuzla, so they hold for slices
 of any number of bins or segments. The bit counts of the harnesses have 12 bits and every slice
@@ -1233,8 +1233,8 @@ the slice in order, ``cabac_merge`` forms segments of them in order, ``desc`` ha
 their bits in order with the stop bit and the marks, ``cabac_pack_bit`` places every descriptor
 bit in the bytes, ``hold`` passes the items to the output in order, and the FIFO proof covers every
 FIFO on the way. The bit of the stream and the bit count are compared at the packer, where the
-stream is still in bits. ``cabac_merge`` covers groups of bins only, so the merge's handling of
-the slice tokens is not proved, and no abort or I_PCM segment enters these slices. Progress is
+stream is still in bits. ``cabac_merge`` passes the slice tokens between the groups in their
+place with their content, for any stalls. No abort or I_PCM segment enters these slices. Progress is
 proved in ``make formal`` only from the merge to the packer.
 
 ``front_rank`` proves progress up to the merge by induction. Each entry of the slice counts the

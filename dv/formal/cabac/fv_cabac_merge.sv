@@ -29,6 +29,7 @@ module fv_cabac_merge
   logic     [       INDEX_W-1:0] marked;
 
   logic                          past_r = 1'b0;
+  logic                          live_r;
   logic                          coded_valid_r;
   logic                          coded_pop_r;
   coded_t                        coded_r;
@@ -47,6 +48,9 @@ module fv_cabac_merge
   logic                          order_ok;
   logic                          values_ok;
   logic                          fields_ok;
+  logic                          token_ok;
+  logic                          pop_ok;
+  logic                          head_token;
   logic     [      IRANGE_W-1:0] range_seen_r;
   logic     [      IRANGE_W-1:0] range_seen_nxt;
 
@@ -83,6 +87,7 @@ module fv_cabac_merge
 
   always_ff @(posedge i_clk) begin
     past_r        <= 1'b1;
+    live_r        <= i_rst_n;
     coded_valid_r <= i_coded_valid;
     coded_pop_r   <= coded_pop;
     coded_r       <= i_coded;
@@ -92,13 +97,15 @@ module fv_cabac_merge
     byp_bins_r    <= i_byp_bins;
   end
 
+  // slice tokens of any kind and content between the groups
   always_comb begin
     if (!past_r) begin
       assume (!i_rst_n);
     end
     assume (!i_flush);
-    assume (i_coded.kind == SEG_BINS);
-    assume ((i_coded.count != '0) && (32'(i_coded.count) <= SEG_SLOTS));
+    if (i_coded.kind == SEG_BINS) begin
+      assume ((i_coded.count != '0) && (32'(i_coded.count) <= SEG_SLOTS));
+    end
     assume ((i_byp_count != '0) && (32'(i_byp_count) <= BYP_LANES));
     if (past_r && i_rst_n && coded_valid_r && !coded_pop_r) begin
       assume (i_coded_valid && (i_coded == coded_r));
@@ -113,6 +120,8 @@ module fv_cabac_merge
     end
   end
 
+  assign head_token = coded_r.kind != SEG_BINS;
+
   // The segment leaves one cycle after its issue, so it is checked against the group held
   // then. Every bypass run must continue the bypass stream, a regular bin may follow only
   // once the bypass bins of the bin before it are all out, and the regular bins of a group
@@ -123,11 +132,13 @@ module fv_cabac_merge
     logic        [BYP_COUNT_W-1:0] owed;
     logic        [    INDEX_W-1:0] position;
     int unsigned                   bypass_total;
+    logic                          finished;
     order_ok      = 1'b1;
     values_ok     = 1'b1;
     owed          = owed_r;
     position      = out_index_r;
     next_lane_nxt = next_lane_r;
+    finished      = 1'b0;
 
     fields_ok     = seg.lead_range == range_seen_r;
     bypass_total  = 0;
@@ -137,43 +148,63 @@ module fv_cabac_merge
     end
     fields_ok &= bypass_total <= SEG_BYPASS;
     range_seen_nxt = range_seen_r;
-    order_ok &= BYP_COUNT_W'(seg.run_length[0]) <= owed;
-    owed = owed - BYP_COUNT_W'(seg.run_length[0]);
-    for (int bin = 0; bin < SEG_BYPASS; bin++) begin
-      if (bin < 32'(seg.run_length[0])) begin
-        values_ok &= seg.run_bins[0][32'(seg.run_length[0])-1-bin] == (position == marked);
-        position = position + 1'b1;
+
+    // A token leaves alone, once the group before it is out, with the kind and content it came
+    // with and without bins. It moves no bypass bin, and the slice start sets the range back.
+    token_ok       = (seg.kind == coded_r.kind) && (seg.slice == coded_r.slice);
+    token_ok &= (seg.pcm == coded_r.pcm) && (seg.pcm_last == coded_r.pcm_last);
+    if (head_token) begin
+      token_ok &= (owed == '0) && (next_lane_r == '0);
+      token_ok &= (seg.slot_valid == '0) && (bypass_total == 0) && (seg.bin_total == '0);
+      token_ok &= (seg.flush == '0) && !seg.stop && !seg.mb_end;
+      fields_ok = 1'b1;
+      if (coded_r.kind == SEG_START) begin
+        range_seen_nxt = IRANGE_INIT;
       end
-    end
-    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
-      if (seg.slot_valid[lane]) begin
-        order_ok &= (owed == '0) && (32'(next_lane_nxt) == lane);
-        order_ok &= BYP_COUNT_W'(seg.run_length[lane+1]) <= coded_r.results[lane].tag.bypass_count;
-        owed = coded_r.results[lane].tag.bypass_count - BYP_COUNT_W'(seg.run_length[lane+1]);
-        next_lane_nxt = next_lane_nxt + 1'b1;
-        fields_ok &= seg.lps[lane] == coded_r.results[lane].lps;
-        fields_ok &= seg.range[lane] == coded_r.results[lane].range;
-        fields_ok &= seg.range_next[lane] == coded_r.results[lane].range_next;
-        fields_ok &= seg.shift[lane] == coded_r.results[lane].shift;
-        fields_ok &= seg.flush[lane] == ((coded_r.results[lane].kind == KIND_TERMINATE)
-                                         && coded_r.results[lane].bin);
-        range_seen_nxt = coded_r.results[lane].range_next;
-        for (int bin = 0; bin < SEG_BYPASS; bin++) begin
-          if (bin < 32'(seg.run_length[lane+1])) begin
-            values_ok &= seg.run_bins[lane+1][32'(seg.run_length[lane+1])-1-bin] == (position == marked);
-            position = position + 1'b1;
-          end
+      finished = 1'b1;
+    end else begin
+      order_ok &= BYP_COUNT_W'(seg.run_length[0]) <= owed;
+      owed = owed - BYP_COUNT_W'(seg.run_length[0]);
+      for (int bin = 0; bin < SEG_BYPASS; bin++) begin
+        if (bin < 32'(seg.run_length[0])) begin
+          values_ok &= seg.run_bins[0][32'(seg.run_length[0])-1-bin] == (position == marked);
+          position = position + 1'b1;
         end
-      end else begin
-        order_ok &= seg.run_length[lane+1] == '0;
-        fields_ok &= !seg.flush[lane];
       end
-    end
-    if ((owed == '0) && (next_lane_nxt == coded_r.count)) begin
-      next_lane_nxt = '0;
+      for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+        if (seg.slot_valid[lane]) begin
+          order_ok &= (owed == '0) && (32'(next_lane_nxt) == lane);
+          order_ok &= BYP_COUNT_W'(seg.run_length[lane+1]) <= coded_r.results[lane].tag.bypass_count;
+          owed = coded_r.results[lane].tag.bypass_count - BYP_COUNT_W'(seg.run_length[lane+1]);
+          next_lane_nxt = next_lane_nxt + 1'b1;
+          fields_ok &= seg.lps[lane] == coded_r.results[lane].lps;
+          fields_ok &= seg.range[lane] == coded_r.results[lane].range;
+          fields_ok &= seg.range_next[lane] == coded_r.results[lane].range_next;
+          fields_ok &= seg.shift[lane] == coded_r.results[lane].shift;
+          fields_ok &= seg.flush[lane] == ((coded_r.results[lane].kind == KIND_TERMINATE)
+                                         && coded_r.results[lane].bin);
+          range_seen_nxt = coded_r.results[lane].range_next;
+          for (int bin = 0; bin < SEG_BYPASS; bin++) begin
+            if (bin < 32'(seg.run_length[lane+1])) begin
+              values_ok &= seg.run_bins[lane+1][32'(seg.run_length[lane+1])-1-bin] == (position == marked);
+              position = position + 1'b1;
+            end
+          end
+        end else begin
+          order_ok &= seg.run_length[lane+1] == '0;
+          fields_ok &= !seg.flush[lane];
+        end
+      end
+      if ((owed == '0) && (next_lane_nxt == coded_r.count)) begin
+        next_lane_nxt = '0;
+        finished      = 1'b1;
+      end
     end
     owed_nxt      = owed;
     out_index_nxt = position;
+
+    // the head leaves the queue with its last segment and never before
+    pop_ok        = coded_pop_r == finished;
   end
 
   // The merge moves its own state when it issues, a cycle before the segment is checked, so
@@ -189,11 +220,12 @@ module fv_cabac_merge
     state_ok &= issued_owed == u_merge.pend_r;
     state_ok &= 32'(issued_lane) == 32'(u_merge.lane_r);
     state_ok &= issued_range == u_merge.range_r;
-    state_ok &= !coded_valid_r || ((coded_r.kind == SEG_BINS) && (coded_r.count != '0)
-                                   && (32'(coded_r.count) <= SEG_SLOTS));
+    state_ok &= !coded_valid_r || head_token
+             || ((coded_r.count != '0) && (32'(coded_r.count) <= SEG_SLOTS));
+    state_ok &= !live_r || !coded_pop_r || (coded_valid_r && seg_valid);
     // a group partly taken is still at the head, held since the cycle before
     if (u_merge.lane_r != '0) begin
-      state_ok &= coded_valid_r && !coded_pop_r;
+      state_ok &= coded_valid_r && !coded_pop_r && !head_token;
       state_ok &= (32'(u_merge.lane_r) < 32'(coded_r.count))
                || ((32'(u_merge.lane_r) == 32'(coded_r.count)) && (u_merge.pend_r != '0));
     end else begin
@@ -235,9 +267,12 @@ module fv_cabac_merge
       assert (state_ok);
       assert (buffer_ok);
       if (seg_valid) begin
+        assert (coded_valid_r);
         assert (order_ok);
         assert (values_ok);
         assert (fields_ok);
+        assert (token_ok);
+        assert (pop_ok);
       end
     end
   end
