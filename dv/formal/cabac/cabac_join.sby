@@ -8,6 +8,7 @@ desc
 desc_bound
 hold
 hold_full
+hold_rank
 
 [options]
 fifo_2: mode prove
@@ -24,6 +25,8 @@ hold: mode prove
 front: depth 1
 desc: depth 1
 hold: depth 1
+hold_rank: mode prove
+hold_rank: depth 1
 desc_bound: mode bmc
 desc_bound: depth 44
 hold_full: mode bmc
@@ -37,6 +40,7 @@ fifo_16: smtbmc yices
 front: smtbmc bitwuzla
 desc: smtbmc bitwuzla
 hold: smtbmc bitwuzla
+hold_rank: smtbmc bitwuzla
 desc_bound: abc bmc3
 hold_full: abc bmc3
 
@@ -49,6 +53,7 @@ front: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc
 desc: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc
 desc_bound: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc -G DEADLINE=42
 hold: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold
+hold_rank: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G MB_ITEMS=4
 hold_full: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G STALLS=24 -G DEADLINE=255
 prep
 flatten

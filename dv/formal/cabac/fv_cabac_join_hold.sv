@@ -8,7 +8,8 @@ module fv_cabac_join_hold
   import alr_cabac_pkg::*;
 #(
     parameter int unsigned STALLS   = 4,
-    parameter int unsigned DEADLINE = 36
+    parameter int unsigned DEADLINE = 36,
+    parameter int unsigned MB_ITEMS = 0
 ) (
     input logic i_clk,
 
@@ -86,7 +87,7 @@ module fv_cabac_join_hold
   logic                         same_item;
   logic                         stall;
   logic      [        7:0]      stalls_r;
-  logic      [        7:0]      cycle_r;
+  logic      [        8:0]      cycle_r;
 
   assign made = u_core.item_push && u_core.item_ready;
   assign item = u_core.item;
@@ -128,7 +129,29 @@ module fv_cabac_join_hold
     assume (32'(stalls_r) + 32'(stall) <= STALLS);
   end
 
+  // A macroblock whose data fills the hold before its verdict stops the coder, because the
+  // descriptor credit then holds back the segment that ends it. The design's hold has room for a
+  // macroblock up to its bit limit, so the progress task gives a macroblock at most MB_ITEMS data
+  // items, the room of the small hold built here.
+  logic [7:0] mb_data_r;
 
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      mb_data_r <= '0;
+    end else if (made) begin
+      if (item.kind == OUT_DATA) begin
+        mb_data_r <= mb_data_r + 1'b1;
+      end else if (item.kind != OUT_SLICE_END) begin
+        mb_data_r <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if ((MB_ITEMS != 0) && u_core.item_push && (item.kind == OUT_DATA)) begin
+      assume (32'(mb_data_r) < MB_ITEMS);
+    end
+  end
 
 `ifndef JOIN_PROGRESS
   // Invariants for the induction. Every item between the packer and the output is the packer's
@@ -223,6 +246,451 @@ module fv_cabac_join_hold
       assert (32'(u_core.u_hold.u_side_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_side_fifo.rd_ptr_r)
           + 32'(u_core.u_hold.u_side_fifo.count_r)) % 4);
       assert (32'(u_core.u_hold.u_out_fifo.count_r) <= 4 && 32'(u_core.u_hold.u_side_fifo.count_r) <= 4);
+    end
+  end
+`endif
+
+`ifdef HOLD_RANK
+  // Progress by induction. Every token of the slice weighs the moves it still has to make: 20
+  // before the merge issues it, one less for each of the seven register stages to the descriptor
+  // FIFO, 12 in that FIFO (6 for the slice end once its mark is made), 5 for an item in the item
+  // register, 4 for an uncommitted word in the hold, 3 for a committed one, 2 for the word being
+  // read and 1 in the output FIFO. Every cycle without a stall lowers the rank until it is 0,
+  // and the slice start, at most 12 segments and the slice end give at most 280 at the start.
+  localparam int unsigned SLICE_BINS = 12;
+  localparam int unsigned TOKEN_WEIGHT = 20;
+  localparam int unsigned RANK_START = (SLICE_BINS + 2) * TOKEN_WEIGHT;
+  localparam logic [1:0] PHASE_START = 2'd0;
+  localparam logic [1:0] PHASE_BINS = 2'd1;
+  localparam logic [1:0] PHASE_DONE = 2'd3;
+
+  logic  [9:0] rank;
+  logic  [9:0] rank_r;
+  logic  [9:0] work_r;
+  logic        live_r;
+  logic        stop_done_r;
+  logic        end_queued_r;
+  logic        stop_emit_r;
+  logic  [3:0] ends;
+  logic  [3:0] stops;
+  logic  [3:0] marks;
+  logic  [2:0] uncommitted;
+  logic  [2:0] committed;
+  logic  [1:0] phase;
+  logic        done;
+  logic        end_left;
+  logic        start_ahead;
+  logic        end_unmarked;
+  logic        open_data;
+  logic        verdict_ahead;
+  desc_t       queued        [4];
+  logic  [2:0] queue_count;
+
+  // descriptor FIFO, oldest first
+  assign queue_count = u_core.u_desc_fifo.count_r;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      queued[slot] = u_core.u_desc_fifo.mem_r[(32'(u_core.u_desc_fifo.rd_ptr_r)+slot)%4];
+    end
+  end
+
+  assign phase       = u_core.u_merge.phase_r;
+  assign uncommitted = 3'(u_core.u_hold.write_addr_r - u_core.u_hold.commit_addr_r);
+  assign committed   = 3'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r);
+
+  always_comb begin
+    desc_t     entry;
+    out_item_t held;
+    rank  = '0;
+    ends  = 4'(ended_r);
+    stops = 4'(stop_done_r);
+    marks = '0;
+
+    // tokens the merge has still to issue
+    if (phase == PHASE_START) begin
+      rank = 10'(RANK_START);
+    end else if (phase == PHASE_BINS) begin
+      rank = 10'(TOKEN_WEIGHT) * (10'(SLICE_BINS) - 10'(u_core.u_merge.bins_r) + 10'd1);
+    end else if (phase != PHASE_DONE) begin
+      rank = 10'(TOKEN_WEIGHT);
+    end
+
+    // register stages to the descriptor FIFO
+    if (u_core.u_merge.seg_valid_r) begin
+      rank  = rank + 10'd19;
+      ends  = ends + 4'(u_core.u_merge.seg_r.kind == SEG_END);
+      stops = stops + 4'((u_core.u_merge.seg_r.kind == SEG_BINS) && u_core.u_merge.seg_r.stop);
+    end
+    for (int stage = 0; stage < 5; stage++) begin
+      if (u_core.u_low.valid_r[stage]) begin
+        rank = rank + 10'(18 - stage);
+        ends = ends + 4'(u_core.u_low.info_r[stage].kind == SEG_END);
+        stops = stops + 4'((u_core.u_low.info_r[stage].kind == SEG_BINS)
+            && u_core.u_low.info_r[stage].stop);
+      end
+    end
+    if (u_core.u_emit.desc_valid_r) begin
+      rank  = rank + 10'd13;
+      ends  = ends + 4'(u_core.u_emit.desc_r.kind == DESC_END);
+      marks = marks + 4'((u_core.u_emit.desc_r.kind == DESC_BITS) && u_core.u_emit.desc_r.mark);
+    end
+
+    // descriptor FIFO and packer
+    for (int slot = 0; slot < 4; slot++) begin
+      if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
+        entry = queued[slot];
+        rank  = rank + 10'd12;
+        ends  = ends + 4'(entry.kind == DESC_END);
+        marks = marks + 4'(((entry.kind == DESC_BITS) && entry.mark) || (entry.kind == DESC_END));
+        if ((slot == 0) && u_core.u_pack.end_marked_r) begin
+          rank  = rank - 10'd6;
+          marks = marks - 4'd1;
+        end
+      end
+    end
+
+    // item register and hold
+    if (u_core.item_valid_r) begin
+      rank  = rank + 10'd5;
+      ends  = ends + 4'(u_core.item_r.kind == OUT_SLICE_END);
+      marks = marks + 4'(u_core.item_r.kind == OUT_MB_MARK);
+    end
+    rank = rank + 10'd4 * 10'(uncommitted) + 10'd3 * 10'(committed)
+        + 10'd2 * 10'(u_core.u_hold.read_pending_r) + 10'(u_core.u_hold.u_out_fifo.count_r);
+    for (int slot = 0; slot < 4; slot++) begin
+      if (slot < 32'(u_core.u_hold.u_side_fifo.count_r)) begin
+        held = u_core.u_hold.u_side_fifo.mem_r[(32'(u_core.u_hold.u_side_fifo.rd_ptr_r)+slot)%4];
+        ends = ends + 4'(held.kind == OUT_SLICE_END);
+      end
+      if (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) begin
+        held = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
+        ends = ends + 4'(held.kind == OUT_SLICE_END);
+      end
+    end
+  end
+
+  assign done = rank == '0;
+
+  // the slice start has not yet reached the packer
+  always_comb begin
+    start_ahead = (phase == PHASE_START)
+        || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_START))
+        || (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_START));
+    for (int stage = 0; stage < 5; stage++) begin
+      start_ahead |= u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_START);
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      start_ahead |= (slot < 32'(u_core.u_desc_fifo.count_r)) && (queued[slot].kind == DESC_START);
+    end
+  end
+
+  // the slice end has not yet given its mark
+  always_comb begin
+    end_unmarked = (phase != PHASE_DONE)
+        || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_END))
+        || (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END));
+    for (int stage = 0; stage < 5; stage++) begin
+      end_unmarked |= u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END);
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      end_unmarked |= (slot < 32'(u_core.u_desc_fifo.count_r)) && (queued[slot].kind == DESC_END)
+          && !((slot == 0) && u_core.u_pack.end_marked_r);
+    end
+  end
+
+  // Data of a macroblock whose verdict is not yet given, from the oldest descriptor to the
+  // newest, and an end of a macroblock still before the emit stage.
+  always_comb begin
+    desc_t entry;
+    open_data = mb_data_r != '0;
+    if (u_core.item_valid_r && (u_core.item_r.kind == OUT_MB_MARK)) begin
+      open_data = 1'b0;
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      entry = queued[slot];
+      if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
+        if ((entry.kind == DESC_END) || ((entry.kind == DESC_BITS) && entry.mark)) begin
+          open_data = 1'b0;
+        end else if (entry.kind == DESC_BITS) begin
+          open_data = 1'b1;
+        end
+      end
+    end
+    if (u_core.u_emit.desc_valid_r) begin
+      if ((u_core.u_emit.desc_r.kind == DESC_END) || u_core.u_emit.bits_valid_r) begin
+        open_data = 1'b0;
+      end else if (u_core.u_emit.desc_r.kind == DESC_BITS) begin
+        open_data = 1'b1;
+      end
+    end
+    verdict_ahead = (phase == PHASE_START) || (phase == PHASE_BINS)
+        || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_BINS)
+            && u_core.u_merge.seg_r.mb_end);
+    for (int stage = 0; stage < 5; stage++) begin
+      verdict_ahead |= u_core.u_low.valid_r[stage]
+          && (u_core.u_low.info_r[stage].kind == SEG_BINS) && u_core.u_low.info_r[stage].mb_end;
+    end
+  end
+
+  // the slice end has left the packer
+  always_comb begin
+    out_item_t held;
+    end_left = ended_r || (u_core.item_valid_r && (u_core.item_r.kind == OUT_SLICE_END));
+    for (int slot = 0; slot < 4; slot++) begin
+      held = u_core.u_hold.u_side_fifo.mem_r[(32'(u_core.u_hold.u_side_fifo.rd_ptr_r)+slot)%4];
+      end_left |= (slot < 32'(u_core.u_hold.u_side_fifo.count_r)) && (held.kind == OUT_SLICE_END);
+      held = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
+      end_left |= (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) && (held.kind == OUT_SLICE_END);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      rank_r       <= 10'(RANK_START);
+      work_r       <= '0;
+      live_r       <= 1'b0;
+      stop_done_r  <= 1'b0;
+      end_queued_r <= 1'b0;
+      stop_emit_r  <= 1'b0;
+    end else begin
+      rank_r <= rank;
+      work_r <= work_r + 10'(!stall && !done);
+      live_r <= 1'b1;
+      stop_emit_r <= u_core.u_low.valid_r[4] && (u_core.u_low.info_r[4].kind == SEG_BINS)
+          && u_core.u_low.info_r[4].stop;
+      if (u_core.u_low.valid_r[4] && (u_core.u_low.info_r[4].kind == SEG_BINS)
+          && u_core.u_low.info_r[4].stop) begin
+        stop_done_r <= 1'b1;
+      end
+      if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
+        end_queued_r <= 1'b1;
+      end
+    end
+  end
+
+  // the words from the commit address on hold data of the macroblock in progress
+  logic words_ok;
+
+  always_comb begin
+    logic [WORD_W-1:0] word;
+    logic [       1:0] address;
+    words_ok = 1'b1;
+    for (int slot = 0; slot < 4; slot++) begin
+      address = 2'(u_core.u_hold.read_addr_r + 2'(slot));
+      word    = address[0] ? u_core.u_hold.g_bank[1].u_ram.mem_r[address[1]]
+                           : u_core.u_hold.g_bank[0].u_ram.mem_r[address[1]];
+      if ((slot < 32'(u_core.u_hold.held_r)) && (slot >= 32'(committed))) begin
+        words_ok &= !word[WORD_W-1];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // the rank falls in every cycle without a stall until the slice is through
+      assert (32'(rank) + 32'(work_r) <= RANK_START);
+      if (live_r) begin
+        assert (rank <= rank_r);
+      end
+      if (!done) begin
+        assert (32'(cycle_r) <= 32'(stalls_r) + 32'(work_r));
+      end else begin
+        assert (ended_r && (taken_r == made_r) && idle);
+      end
+      if (32'(cycle_r) >= RANK_START + STALLS) begin
+        assert (done);
+      end
+
+      // the merge stand-in issues one slice start, one stop and one slice end
+      assert ((phase != PHASE_START) || (u_core.u_merge.bins_r == '0));
+      assert ((phase != PHASE_BINS) || (32'(u_core.u_merge.bins_r) < SLICE_BINS));
+      assert (32'(u_core.u_merge.bins_r) <= SLICE_BINS);
+      assert (32'(ends) == 32'(phase == PHASE_DONE));
+      assert (32'(stops) == 32'((phase != PHASE_START) && (phase != PHASE_BINS)));
+      assert (!end_queued_r || (stop_done_r && !stop_emit_r && (phase == PHASE_DONE)));
+      assert (!stop_emit_r || (stop_done_r && u_core.u_emit.bits_valid_r));
+      assert (end_queued_r == (end_left || (u_core.u_desc_fifo.count_r != '0
+          && queued[2'(queue_count - 1'b1)].kind == DESC_END)));
+      if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
+        assert (stop_done_r && !end_queued_r && !stop_emit_r);
+      end
+      for (int stage = 0; stage < 5; stage++) begin
+        if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
+          assert (stop_done_r || ((u_core.u_low.valid_r >> (stage + 1)) != '0));
+        end
+      end
+      if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_END)) begin
+        assert (stop_done_r || (u_core.u_low.valid_r != '0));
+      end
+
+      // segments in issue order, the stop the last of the bins
+      if (u_core.u_merge.seg_valid_r) begin
+        assert (u_core.u_merge.seg_r.kind != SEG_PCM);
+        assert (!u_core.u_merge.seg_r.stop || u_core.u_merge.seg_r.mb_end);
+        if ((u_core.u_merge.seg_r.kind == SEG_BINS) && !u_core.u_merge.seg_r.stop) begin
+          assert (phase == PHASE_BINS);
+        end
+      end
+      for (int stage = 0; stage < 5; stage++) begin
+        if (u_core.u_low.valid_r[stage]) begin
+          assert (u_core.u_low.info_r[stage].kind != SEG_PCM);
+          assert (!u_core.u_low.info_r[stage].stop || u_core.u_low.info_r[stage].mb_end);
+          if ((u_core.u_low.info_r[stage].kind == SEG_BINS) && !u_core.u_low.info_r[stage].stop)
+          begin
+            logic later_stop;
+            later_stop = u_core.u_merge.seg_valid_r && u_core.u_merge.seg_r.stop
+                && (u_core.u_merge.seg_r.kind == SEG_BINS);
+            for (int newer = 0; newer < stage; newer++) begin
+              later_stop |= u_core.u_low.valid_r[newer] && u_core.u_low.info_r[newer].stop
+                  && (u_core.u_low.info_r[newer].kind == SEG_BINS);
+            end
+            assert (!stop_done_r && ((phase == PHASE_BINS) || later_stop));
+          end
+        end
+      end
+      assert (!u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != 2'd3));
+      for (int slot = 0; slot < 4; slot++) begin
+        if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
+          assert (queued[slot].kind != 2'd3);
+        end
+      end
+      if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_BITS)
+          && !stop_emit_r) begin
+        assert (!stop_done_r);
+      end
+
+      // items of the slice so far and to come, fewer than the numbers of the harness
+      assert (32'(made_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(
+          u_core.u_low.valid_r
+      )) + 32'(u_core.u_emit.desc_valid_r) + 32'(u_core.u_desc_fifo.count_r) +
+          32'(phase == PHASE_START) + 32'(phase != PHASE_DONE) + 32'(end_unmarked) <=
+          32'(u_core.u_merge.bins_r) + 3);
+
+      // nothing comes before the slice start
+      if (phase == PHASE_START) begin
+        assert (!u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0)
+            && !u_core.u_emit.desc_valid_r && (u_core.u_desc_fifo.count_r == '0));
+      end
+      if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_START)) begin
+        assert ((u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
+            && (u_core.u_desc_fifo.count_r == '0));
+      end
+      for (int stage = 0; stage < 5; stage++) begin
+        if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_START)) begin
+          assert (((u_core.u_low.valid_r >> (stage + 1)) == '0) && !u_core.u_emit.desc_valid_r
+              && (u_core.u_desc_fifo.count_r == '0));
+        end
+      end
+      for (int slot = 1; slot < 4; slot++) begin
+        if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
+          assert (queued[slot].kind != DESC_START);
+        end
+      end
+      if (start_ahead) begin
+        assert ((u_core.u_desc_fifo.count_r == '0) || (queued[0].kind == DESC_START));
+        assert (!u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != DESC_START)
+            || (u_core.u_desc_fifo.count_r == '0));
+      end
+      if (start_ahead) begin
+        assert ((made_r == '0) && (taken_r == '0) && !u_core.item_valid_r && (mb_data_r == '0)
+            && !u_core.u_pack.end_marked_r && !ended_r);
+      end
+
+      assert (taken_r <= made_r);
+      if (!start_ahead) begin
+        assert ((made_r != '0) && (kind_r[0] == OUT_SLICE_START));
+      end
+      for (int place = 1; place < ITEMS; place++) begin
+        if (place < 32'(made_r)) begin
+          assert (kind_r[place] != OUT_SLICE_START);
+        end
+      end
+
+      // nothing follows the slice end
+      for (int stage = 0; stage < 5; stage++) begin
+        if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
+          assert (!u_core.u_merge.seg_valid_r && ((u_core.u_low.valid_r & ((5'd1 << stage) - 5'd1))
+              == '0));
+        end
+      end
+      if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
+        assert (!u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0));
+      end
+      for (int slot = 0; slot < 4; slot++) begin
+        if ((slot < 32'(u_core.u_desc_fifo.count_r)) && (queued[slot].kind == DESC_END)) begin
+          assert ((slot + 1 == 32'(u_core.u_desc_fifo.count_r)) && !u_core.u_merge.seg_valid_r
+              && (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r);
+        end
+      end
+      if (end_left) begin
+        assert ((u_core.u_desc_fifo.count_r == '0) && !u_core.u_merge.seg_valid_r
+            && (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
+            && (kind_r[INDEX_W'(made_r-1'b1)] == OUT_SLICE_END) && (made_r != '0));
+        if (!u_core.item_valid_r || (u_core.item_r.kind != OUT_SLICE_END)) begin
+          assert (!u_core.item_valid_r);
+        end
+      end
+      if (ended_r) begin
+        assert (!u_core.item_valid_r && (taken_r == made_r) && done);
+      end
+
+      // every verdict is owed a mark until the mark reaches the hold, and the stop's verdict is
+      // owed the mark of the slice end
+      assert (32'(u_core.u_hold.ahead_r) + 32'(u_core.u_emit.bits_valid_r)
+          == 32'(marks) + 32'(stop_done_r && !end_queued_r));
+      assert (!u_core.u_emit.bits_valid_r || (u_core.u_emit.desc_valid_r
+          && (u_core.u_emit.desc_r.kind == DESC_BITS)));
+
+      // descriptor credit, FIFO and packer
+      assert (32'(u_core.u_desc_fifo.count_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(
+          u_core.u_low.valid_r
+      )) + 32'(u_core.u_emit.desc_valid_r) <= 4);
+      assert (32'(u_core.u_desc_fifo.wr_ptr_r) == (32'(u_core.u_desc_fifo.rd_ptr_r)
+          + 32'(u_core.u_desc_fifo.count_r)) % 4);
+      if (u_core.u_pack.end_marked_r) begin
+        assert ((u_core.u_desc_fifo.count_r != '0) && (queued[0].kind == DESC_END));
+      end
+
+      // A macroblock in progress holds no more uncommitted words than the data items it has
+      // given, so with at most MB_ITEMS of them the hold always takes the next one.
+      assert (words_ok);
+      assert (32'(mb_data_r) <= MB_ITEMS);
+      if (u_core.u_hold.ahead_r == '0) begin
+        assert (32'(uncommitted) + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA))
+            <= 32'(mb_data_r));
+      end
+
+      // data without a verdict has the end of its macroblock still to come
+      if (u_core.u_pack.end_marked_r || end_left
+          || (u_core.item_valid_r && (u_core.item_r.kind == OUT_MB_MARK))) begin
+        assert (mb_data_r == '0);
+      end
+      if (open_data) begin
+        assert (verdict_ahead || (stop_done_r && end_unmarked));
+      end
+      if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_BINS)
+          && !u_core.u_merge.seg_r.mb_end) begin
+        assert (phase == PHASE_BINS);
+      end
+      for (int stage = 0; stage < 5; stage++) begin
+        if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_BINS)
+            && !u_core.u_low.info_r[stage].mb_end) begin
+          logic later_end;
+          later_end = (phase == PHASE_BINS) || (u_core.u_merge.seg_valid_r
+              && (u_core.u_merge.seg_r.kind == SEG_BINS) && u_core.u_merge.seg_r.mb_end);
+          for (int newer = 0; newer < stage; newer++) begin
+            later_end |= u_core.u_low.valid_r[newer]
+                && (u_core.u_low.info_r[newer].kind == SEG_BINS) && u_core.u_low.info_r[newer].mb_end;
+          end
+          assert (later_end);
+        end
+      end
+
+      // the first half has nothing to do
+      assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
+          && (u_core.coded_count == '0) && !u_core.u_front.bin_valid_r
+          && (u_core.u_hpc.fill_r == '0) && !u_core.u_hpc.out_valid_r && !u_core.u_hpc.init_r);
     end
   end
 `endif
