@@ -1008,14 +1008,22 @@ into the parts below, and the table gives the state of each.
      - ``cabac_join/hold_full``
      - passes at depth 24, in ``make formal``
    * - c
-     - Every item leaves the hold within 40 cycles with up to 4 stall cycles
-     - ``open/cabac_join/hold_bound``
-     - undecided
+     - From the merge to the output, every item of the slice has left and the coder is idle
+       within 284 cycles with up to 4 stall cycles, for macroblocks of at most 4 data items
+     - ``cabac_join/hold_rank``
+     - proved by induction, in ``make formal``
 
 The jobs under ``dv/formal/cabac/open`` are not part of ``make formal``: those that are not
-finished, and ``front_rank``, which is too slow for it. The four-bin coder is not proved
-against the one-bin coder, because the slice is shown to reach the packer within a bound in
-``make formal`` but not to pass the merge or the hold.
+finished, and ``front_rank``, which is too slow for it. Progress through the hold is proved in
+``make formal`` by ``hold_rank``, with smtbmc bitwuzla and induction of depth 1, so it holds
+from any reachable state. Its bound of 284 cycles comes from a rank and is far above the
+cycles a slice takes, and it rests on one input rule: a macroblock gives the hold of the
+harness, 4 words, no more data items than it can take before the macroblock's verdict (see
+Join of the stages). The task took 87 s of wall time run alone and 243 s within the whole
+``cabac_join`` job, which passed in 4 min 19 s of wall time with three solver processes
+(``sby -j 3``) at a load average between 16 and 19 on the 8-core machine. The four-bin coder is still not
+proved against the one-bin coder in ``make formal``, because progress from the two channels to
+the merge is proved only by ``front_rank`` outside it.
 
 The harnesses share ``fv_cabac_std_pkg``, which holds the low register, the outstanding count,
 PutBit, EncodeBypass and EncodeFlush of clause 9.3.4 of the standard, written from the standard,
@@ -1220,11 +1228,18 @@ that the data does not enter it.
        output FIFO, the word read from the hold RAM, the words in the RAM (with the side FIFO for
        flag words) and the item register hold the items in order, and the hold's own rules (no
        output FIFO overrun, one push per cycle, a side item for every flag word) hold.
+   * - ``hold_rank``
+     - The same harness with a rank of the work left from the merge to the output, below. The
+       rank falls in every cycle without a stall until the slice end has left and the coder is
+       idle, which bounds the slice at 284 cycles with up to 4 stall cycles.
 
 The harnesses build ``alr_cabac`` with 8 contexts, input FIFOs of depth 2, a descriptor FIFO of
-depth 4 and a hold of 4 words, so that full FIFOs and a full hold are reached in few cycles. The
-whole job passed in 2 min 14 s of wall time and 2 min 59 s of process time with two solver
-processes (``sby -j 2``), at a load average of about 12 on the 8-core machine. Copies of the RTL
+depth 4 and a hold of 4 words, so that full FIFOs and a full hold are reached in few cycles.
+Without ``hold_rank`` the whole job passed in 2 min 14 s of wall time and 2 min 59 s of process
+time with two solver processes (``sby -j 2``), at a load average of about 12 on the 8-core
+machine. With it, the job passed in 4 min 19 s of wall time and 5 min 41 s of process time with
+three solver processes (``sby -j 3``), at a load average between 16 and 19, of which
+``hold_rank`` took 243 s. Copies of the RTL
 with the token rule without the range coder's idle flag, with the credit compare ``<=`` in place
 of ``<``, and with the hold's direct path taken while the RAM holds words each fail their task.
 
@@ -1235,7 +1250,8 @@ bit in the bytes, ``hold`` passes the items to the output in order, and the FIFO
 FIFO on the way. The bit of the stream and the bit count are compared at the packer, where the
 stream is still in bits. ``cabac_merge`` passes the slice tokens between the groups in their
 place with their content, for any stalls. No abort or I_PCM segment enters these slices. Progress is
-proved in ``make formal`` only from the merge to the packer.
+proved in ``make formal`` from the merge to the packer (``desc_bound``) and on to the output
+(``hold_rank``), and up to the merge only outside it (``front_rank``).
 
 ``front_rank`` proves progress up to the merge by induction. Each entry of the slice counts the
 stage it has reached (1 in the regular FIFO, 2 in the front, 3 in the queue and 4 in the result
@@ -1259,8 +1275,48 @@ above the RAM address, with an assertion that ties them to the held count, and `
 asserts that a RAM full of committed words is read whenever the output FIFO has room. It passes
 to depth 24 in about 30 s. No simulation test has filled the 2048-word hold with committed
 words, so the fault was not seen there, and no cover shows that the new assertion's condition
-is reached on the changed hold. ``hold_bound`` reached step 33 of 42 in about 2 minutes and was
-stopped.
+is reached on the changed hold.
+
+The bounded check that every item leaves the hold within 40 cycles was false for the harness in
+two ways. With the packer stand-in free to give a data item for every descriptor, a macroblock
+can fill the 4-word hold before its verdict. The item register then waits, the packer and the
+descriptor FIFO fill, and the credit holds back the segment that would end the macroblock, so
+the coder stops for good. A bounded check (abc bmc3) reached that state at step 28: the slice
+start, then segments of one or two bins without a macroblock end, 11 bins in all, whose first
+five data items fill the hold and the item register while four descriptors wait. The design's
+hold has room for a macroblock up to its bit limit (Entropy coder and bitstream writer,
+Macroblock size limit), so ``hold_rank`` gives a macroblock at most 4 data items. With that rule, abc bmc3 found a trace in 17 s in which the
+slice had not left by cycle 40 after 4 stall cycles, 9 of its 10 items out, because a slice of
+single-bin segments passes the descriptor credit at about four segments every seven cycles. With
+the deadline at 48 cycles, abc bmc3 had not decided the step at the deadline after 11 minutes,
+and with the deadline at 56 cycles abc pdr was still at frame 22 after 12 minutes, when both
+were stopped. These checks read the stand-ins' input rules as proved, as ``hold`` does. Without
+that, abc bmc3 reached only step 33 in 2 minutes.
+
+``hold_rank`` states progress as a rank instead, proved by induction of depth 1 with smtbmc
+bitwuzla. Every token of the slice (the slice start, up to 12 segments and the slice end) counts
+the moves it still has to make: 20 before the merge issues it, one less at each of the seven
+register stages to the descriptor FIFO, 12 in that FIFO (6 for the slice end once its mark is
+made), 5 as an item in the item register, 4 as an uncommitted word of the hold, 3 as a
+committed one, 2 while it is read and 1 in the output FIFO. The rank is 280 at the start and
+falls by at least 1 in every cycle without a stall, so with up to 4 stall cycles the coder is
+idle with every item out by cycle 284. The bound is loose because the moves of one cycle are
+counted one after another. The induction holds with the invariants of ``hold`` and these:
+
+* the merge stand-in issues the slice start first, the segment with the stop as the last of
+  the bins and the slice end last, and each is in one place on the way to the output,
+* the descriptor FIFO and the stages in front of it stay within the credit, and the packer is
+  at the second step of a slice end only with the slice end at the head of the FIFO,
+* the hold's count of verdicts ahead of their marks, plus a verdict in the emit stage, equals
+  the marks between the emit stage and the hold, with the stop's verdict owed the mark of the
+  slice end,
+* the words from the commit address on are data, and while no verdict is ahead they are no
+  more than the data items of the macroblock in progress, whose end is still in front of the
+  emit stage,
+* the items made are fewer than the 32 numbers of the harness, and the first half of the coder
+  has nothing to do.
+
+A copy of the hold that refuses an item once three words are in use fails the induction step.
 
 Had part c passed in full, the argument for 12 bins would have been: part a gives, for
 every group stage 1 takes and every segment stage 3 forms, the range, shift and addend of each
