@@ -1015,15 +1015,15 @@ into the parts below, and the table gives the state of each.
 
 The jobs under ``dv/formal/cabac/open`` are not part of ``make formal``: those that are not
 finished, and ``front_rank``, which is too slow for it. Progress through the hold is proved in
-``make formal`` by ``hold_rank``, with smtbmc bitwuzla and induction of depth 1, so it holds
-from any reachable state. Its bound of 284 cycles comes from a rank and is far above the
-cycles a slice takes, and it rests on one input rule: a macroblock gives the hold of the
-harness, 4 words, no more data items than it can take before the macroblock's verdict (see
-Join of the stages). The task took 87 s of wall time run alone and 243 s within the whole
-``cabac_join`` job, which passed in 4 min 19 s of wall time with three solver processes
-(``sby -j 3``) at a load average between 16 and 19 on the 8-core machine. The four-bin coder is still not
-proved against the one-bin coder in ``make formal``, because progress from the two channels to
-the merge is proved only by ``front_rank`` outside it.
+``make formal`` by ``hold_rank`` with smtbmc bitwuzla and induction of depth 1, so its bound
+does not depend on a search depth. The bound of 284 cycles comes from a rank and is loose,
+because the rank counts the moves of one cycle one after another. It rests on one input rule:
+a macroblock gives at most 4 data items, the room of the 4-word hold of the harness, before its
+verdict (see Join of the stages). The task took 87 s of wall time run alone and 243 s within
+the whole ``cabac_join`` job, which passed in 4 min 19 s of wall time with three solver
+processes (``sby -j 3``) at a load average between 16 and 19 on the 8-core machine. The
+four-bin coder is still not proved against the one-bin coder in ``make formal``, because
+progress from the two channels to the merge is proved only by ``front_rank``, outside it.
 
 The harnesses share ``fv_cabac_std_pkg``, which holds the low register, the outstanding count,
 PutBit, EncodeBypass and EncodeFlush of clause 9.3.4 of the standard, written from the standard,
@@ -1087,7 +1087,8 @@ stream. It is split into the tasks ``counts`` and ``followed`` in the same way a
 samples, as in every slice of 12 bins. The start token, the chunks, the end token and the
 followed bit of the descriptors come from ``fv_cabac_emit_drive``, which ``fv_cabac_emit_std``
 shares. After the driver was shared, the job passed again in 36 s of wall time (``counts`` 35 s,
-``followed`` 33 s, side by side) at a load average that rose from 4 to 16 during the run.
+``followed`` 33 s, side by side), with the load average at 4 before the run and 16 three
+minutes later.
 
 The three jobs are proved by induction of depth 1 with smtbmc bitwuzla, so they hold for slices
 of any number of bins or segments. The bit counts of the harnesses have 12 bits and every slice
@@ -1285,10 +1286,10 @@ the coder stops for good. A bounded check (abc bmc3) reached that state at step 
 start, then segments of one or two bins without a macroblock end, 11 bins in all, whose first
 five data items fill the hold and the item register while four descriptors wait. The design's
 hold has room for a macroblock up to its bit limit (Entropy coder and bitstream writer,
-Macroblock size limit), so ``hold_rank`` gives a macroblock at most 4 data items. With that rule, abc bmc3 found a trace in 17 s in which the
-slice had not left by cycle 40 after 4 stall cycles, 9 of its 10 items out, because a slice of
-single-bin segments passes the descriptor credit at about four segments every seven cycles. With
-the deadline at 48 cycles, abc bmc3 had not decided the step at the deadline after 11 minutes,
+Macroblock size limit), so ``hold_rank`` gives a macroblock at most 4 data items. With that
+rule, abc bmc3 found a trace in 31 s in which the slice end had not left by cycle 40 after 4
+stall cycles (9 of its 10 items out), so the bound of 40 cycles is false. With the deadline at
+48 cycles, abc bmc3 had not decided the step at the deadline after 11 minutes,
 and with the deadline at 56 cycles abc pdr was still at frame 22 after 12 minutes, when both
 were stopped. These checks read the stand-ins' input rules as proved, as ``hold`` does. Without
 that, abc bmc3 reached only step 33 in 2 minutes.
