@@ -1,4 +1,4 @@
-/* usage: cabac_ref SEED TRACE_FILE EXPECT_FILE [SLICES] */
+/* usage: cabac_ref SEED TRACE_FILE EXPECT_FILE [SLICES [BYPASS_PERCENT [HOLD]]] */
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -309,8 +309,9 @@ static mark_t marks[4096];
 
 /* one regular entry and the bypass bins that follow it */
 /* kinds: R regular, T terminate, E slice end, P I_PCM sample (ctx holds the byte), and the
-   markers a (an aborted attempt starts), z (it ends, verdict number in ctx) and w (wait for the
-   verdict number in ctx before sending more); bin of z and w is 1 when the outstanding run in
+   markers a (an aborted attempt starts), z (it ends, verdict number in ctx), w (wait for the
+   verdict number in ctx before sending more) and h (drain the output, then stall it until the
+   coder stops); bin of z and w is 1 when the outstanding run in
    front of the macroblock is above MB_RUN_SAFE */
 typedef struct {
     char kind;
@@ -443,6 +444,7 @@ static void run_macroblock(coder_t *c, long events) {
 }
 
 static int bypass_percent = 25;
+static int hold_slices = 0;
 
 static void random_macroblock(coder_t *c, int hot_ctx[8], int hot_bin[8], int last_in_slice,
                                int size, int big) {
@@ -463,6 +465,27 @@ static void random_macroblock(coder_t *c, int hot_ctx[8], int hot_bin[8], int la
             ctx = (int)(rnd() % CONTEXTS);
             bin = (int)(rnd() & 1);
         }
+        entry_t *e = add_entry('R', ctx, bin, 0);
+        encode_decision(c, ctx, bin);
+        if (chance(bypass_percent)) {
+            int run = (int)(rnd() % (MAX_BYPASS + 1));
+            for (int i = 0; i < run; i++) {
+                int v = (int)(rnd() & 1);
+                e->bypass[e->bypass_count++] = (char)('0' + v);
+                encode_bypass(c, v);
+            }
+        }
+    }
+    add_entry('T', 0, last_in_slice, 1);
+    encode_terminate(c, last_in_slice);
+}
+
+/* random bins until the macroblock has at least the given number of bits */
+static void sized_macroblock(coder_t *c, long bits, int last_in_slice) {
+    long start = bit_position(c);
+    while (bit_position(c) - start < bits) {
+        int ctx = (int)(rnd() % 276);
+        int bin = (int)(rnd() & 1);
         entry_t *e = add_entry('R', ctx, bin, 0);
         encode_decision(c, ctx, bin);
         if (chance(bypass_percent)) {
@@ -518,7 +541,8 @@ static void hex_line(FILE *f, const uint8_t *bytes, long count) {
 
 int main(int argc, char **argv) {
     if (argc < 4) {
-        fprintf(stderr, "usage: cabac_ref SEED TRACE_FILE EXPECT_FILE [SLICES [BYPASS_PERCENT]]\n");
+        fprintf(stderr,
+                "usage: cabac_ref SEED TRACE_FILE EXPECT_FILE [SLICES [BYPASS_PERCENT [HOLD]]]\n");
         return 2;
     }
     rng_state = 0x9e3779b97f4a7c15ull ^ strtoull(argv[1], NULL, 0);
@@ -527,6 +551,7 @@ int main(int argc, char **argv) {
     FILE *expect = fopen(argv[3], "w");
     int slices = argc > 4 ? atoi(argv[4]) : 12;
     bypass_percent = argc > 5 ? atoi(argv[5]) : 25;
+    hold_slices = argc > 6 ? atoi(argv[6]) : 0;
     if (!trace || !expect) {
         perror("cabac_ref");
         return 1;
@@ -560,6 +585,18 @@ int main(int argc, char **argv) {
            a macroblock of small weight. */
         int long_run = bypass_percent > 0 && ((s == 8) || (s == 9));
         int mbs = directed ? (s == 5 ? 5 : 3) : (long_run ? (s == 8 ? 4 : 7) : 1 + (int)(rnd() % 6));
+        /* With HOLD set, slices 1 and 4 fill the output hold. Four macroblocks build a run of
+           about 11,600 outstanding bits, and the next one (marked h) releases it and adds about
+           2,900 bits of its own, so that its data reaches the hold before its verdict. Two more
+           such macroblocks follow. Slice 1 then builds a run of 2,900 bits and aborts a
+           macroblock with a run of 3,300 bits and no data, so that the committed I_PCM form
+           fills the hold. Slice 4 goes on with two more of about 2,900 bits, which fill it
+           before their verdicts. */
+        int hold_run = hold_slices && ((s == 1) || (s == 4));
+        int run_mbs = 4;
+        if (hold_run) {
+            mbs = run_mbs + (s == 1 ? 4 : 5);
+        }
 
         entry_count = 0;
         coder.record = 1;
@@ -586,7 +623,7 @@ int main(int argc, char **argv) {
         previous_cut = slice.abort != 0;
         /* I_PCM in every place of a slice: first, last, middle and a slice of one macroblock */
         int forced = -1;
-        if (!slice.abort && !directed && !long_run) {
+        if (!slice.abort && !directed && !long_run && !hold_run) {
             switch (s % 5) {
             case 0: forced = 0; break;
             case 1: forced = mbs - 1; break;
@@ -603,7 +640,14 @@ int main(int argc, char **argv) {
             int first_entry = entry_count;
             long start_position = bit_position(&coder);
             long start_put = coder.putbits;
-            if (long_run && mb < mbs - 1) {
+            if (hold_run && mb == run_mbs) {
+                add_entry('h', 0, 0, 0);
+            }
+            if (hold_run && (mb < run_mbs || (s == 1 && mb == run_mbs + 3))) {
+                run_macroblock(&coder, mb < run_mbs ? 3050 : 3300);
+            } else if (hold_run) {
+                sized_macroblock(&coder, 3100, last);
+            } else if (long_run && mb < mbs - 1) {
                 run_macroblock(&coder, 2900);
             } else if (long_run) {
                 random_macroblock(&coder, hot_ctx, hot_bin, last, s == 8 ? 0 : 20, s == 8);
@@ -626,7 +670,7 @@ int main(int argc, char **argv) {
             verdicts++;
             int run_front = saved.outstanding > MB_RUN_SAFE;
             int converted = 0;
-            if (long_run && mb == mbs - 1) {
+            if ((long_run && mb == mbs - 1) || (hold_run && mb >= run_mbs)) {
                 printf("slice %d: %ld outstanding bits in front of macroblock %d, %ld final, %ld coded\n",
                        s, (long)saved.outstanding, mb, final_bits, coded_bits);
             }

@@ -3,6 +3,8 @@ module tb_cabac;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned LONG_STALL_CYCLES = 300;
+  localparam int unsigned HOLD_QUIET_CYCLES = 64;
+  localparam int unsigned HOLD_STALL_LIMIT = 200_000;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -90,6 +92,12 @@ module tb_cabac;
   int          aborts_seen = 0;
   int          aborts_checked = 0;
   bit          in_attempt = 1'b0;
+
+  // At a hold point the output drains and then stalls until the coder has stopped for want of
+  // output space, so the output hold fills with what follows.
+  int          hold_points          [$];
+  bit          hold_request = 1'b0;
+  int          hold_stalls = 0;
 
   // expected output of the slices that are not cut
   slice_info_t expect_slice         [$];
@@ -185,6 +193,7 @@ module tb_cabac;
           reg_all.push_back(entry);
           reg_attempt.push_back(1'b0);
         end
+        "h":     hold_points.push_back(reg_all.size());
         "a": begin
           attempt_reg_start.push_back(reg_all.size());
           attempt_byp_start.push_back(byp_all.size());
@@ -439,6 +448,12 @@ module tb_cabac;
         end
         channel_marks(index, 1'b0);
         if (index >= limit) break;
+        if (hold_points.size() != 0 && index == hold_points[0]) begin
+          void'(hold_points.pop_front());
+          drain_output();
+          hold_request = 1'b1;
+          @(negedge clk);
+        end
         gap(stall_percent / 3);
         size = 1 + $urandom_range(REG_LANES - 1);
         if (index + size > limit) size = limit - index;
@@ -549,10 +564,33 @@ module tb_cabac;
     end
   endtask
 
+  task automatic drain_output();
+    int quiet = 0;
+    while (quiet < HOLD_QUIET_CYCLES) begin
+      @(negedge clk);
+      quiet = out_valid ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic hold_stall();
+    int     quiet = 0;
+    longint start = cycle;
+    out_ready = 1'b0;
+    while (quiet < HOLD_QUIET_CYCLES && cycle - start < HOLD_STALL_LIMIT) begin
+      @(negedge clk);
+      quiet = busy ? 0 : quiet + 1;
+    end
+    hold_stalls++;
+    $display("output held for %0d cycles, then %0d words in the hold, %0d of them committed",
+             cycle - start, u_dut.u_hold.u_hold_cover.used, u_dut.u_hold.u_hold_cover.committed);
+    hold_request = 1'b0;
+  endtask
+
   // output ready with random and long stalls
   task automatic drive_output();
     forever begin
       @(negedge clk);
+      if (hold_request) hold_stall();
       if ($urandom_range(999) == 0) begin
         out_ready = 1'b0;
         repeat (LONG_STALL_CYCLES) @(negedge clk);
@@ -789,6 +827,17 @@ module tb_cabac;
     end
   endtask
 
+  // the hold full of committed words, and full with some not committed
+  task automatic check_hold_cover();
+    int unsigned committed = u_dut.u_hold.u_hold_cover.full_committed_count;
+    int unsigned open = u_dut.u_hold.u_hold_cover.full_open_count;
+    $display(
+        "%0d output stalls at hold slices, hold full %0d times committed and %0d times with words not committed, at most %0d words in use",
+        hold_stalls, committed, open, u_dut.u_hold.u_hold_cover.most_used);
+    if (committed == 0) fail("the hold was never full of committed words");
+    if (open == 0) fail("the hold was never full with words not committed");
+  endtask
+
   initial begin
     string dir;
     if (!$value$plusargs("build=%s", dir)) dir = ".";
@@ -829,6 +878,7 @@ module tb_cabac;
            attempt_verdict.size()
            ));
     end
+    if ($test$plusargs("hold_full")) check_hold_cover();
     $display("%0d macroblocks aborted and sent again as I_PCM", aborts_checked);
     $display("%0d macroblocks behind a long outstanding run found the long-run flag set",
              run_long_checked);
