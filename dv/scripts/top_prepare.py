@@ -646,6 +646,8 @@ def prepare_case(name, out, model):
             commands.append(keyword)
         elif keyword == "hold":
             commands.append(f"hold {number(fields['cycles'])}")
+        elif keyword == "write_stall":
+            commands.append(f"write_stall {number(fields['cycles'])}")
         elif keyword in EVENT_MODES:
             modes = [mode for mode in EVENT_MODES[keyword] if mode in fields]
             if len(modes) != 1:

@@ -77,6 +77,7 @@ module alr_axi_wr_ring
   burst_t                       response_queue               [$];
   longint                       burst_count = 0;
   int unsigned                  hold_cycles = 0;
+  int unsigned                  write_stall_cycles = 0;
   bit                           discard_request = 1'b0;
   bit                           restart_request = 1'b0;
 
@@ -125,6 +126,11 @@ module alr_axi_wr_ring
   // hold the host reader for a number of cycles, so the ring fills
   task automatic hold(int unsigned cycles);
     hold_cycles = cycles;
+  endtask
+
+  // AWREADY and WREADY low for a number of cycles
+  task automatic stall_writes(int unsigned cycles);
+    write_stall_cycles = cycles;
   endtask
 
   // the host skips whatever the writer has committed
@@ -192,7 +198,7 @@ module alr_axi_wr_ring
       awready_r <= (address_queue.size() + data_queue.size() + response_queue.size() < MAX_PENDING)
           && !stall(
           aw_stall, aw_stall_left
-      );
+      ) && (write_stall_cycles == 0);
       if (address_queue.size() + response_queue.size() > most_pending) begin
         most_pending = address_queue.size() + response_queue.size();
       end
@@ -279,7 +285,9 @@ module alr_axi_wr_ring
           end
         end
       end
-      wready_r <= (address_queue.size() != 0) && !stall(w_stall, w_stall_left);
+      wready_r <= (address_queue.size() != 0) && !stall(
+          w_stall, w_stall_left
+      ) && (write_stall_cycles == 0);
     end
   end
 
@@ -309,6 +317,7 @@ module alr_axi_wr_ring
   always_ff @(posedge i_clk) begin
     cycle         <= cycle + 1;
     rdptr_write_r <= 1'b0;
+    if (write_stall_cycles != 0) write_stall_cycles--;
     if (!i_rst_n || restart_request) begin
       rdptr_r <= '0;
       written_end     = '0;

@@ -2522,6 +2522,10 @@ module tb_top;
         void'($sscanf(line, "%s %d", keyword, first));
         u_ring.hold(int'(first));
       end
+      "write_stall": begin
+        void'($sscanf(line, "%s %d", keyword, first));
+        u_ring.stall_writes(int'(first));
+      end
       "wait_irq": begin
         longint unsigned since;
         while (pending.size() != 0 && queued.size() < JOB_SLOTS && !reset_hit) begin
@@ -2622,6 +2626,7 @@ module tb_top;
     pending.delete();
     case_results.delete();
     clear_mb_bits();
+    clear_hold();
     read_error_armed  = 1'b0;
     write_error_armed = 1'b0;
     u_source.clear_memory();
@@ -2643,10 +2648,39 @@ module tb_top;
     $fclose(fd);
     drain();
     quiet_check("the queue drained");
+    report_hold();
     print_results(name, case_results);
     foreach (case_results[i]) begin
       results.push_back(case_results[i]);
     end
+  endtask
+
+  // fill of the coder's output hold and bytes per item at its output (see Variants and cases)
+  int unsigned hold_most = 0;
+  longint      coder_items = 0;
+  longint      coder_bytes = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_cabac.o_out_valid && u_dut.u_cabac.i_out_ready
+        && u_dut.u_cabac.o_out_item.kind == OUT_DATA) begin
+      coder_items++;
+      coder_bytes += longint'(u_dut.u_cabac.o_out_item.count);
+    end
+  end
+
+  task automatic clear_hold();
+    u_dut.u_cabac.u_hold.u_hold_cover.most_used = 0;
+    coder_items                                 = 0;
+    coder_bytes                                 = 0;
+  endtask
+
+  task automatic report_hold();
+    int unsigned most = u_dut.u_cabac.u_hold.u_hold_cover.most_used;
+    $display(
+        "%s: at most %0d words in the output hold of alr_cabac, full %0d times committed and %0d times with words not committed, %0d data items of %0d bytes at its output",
+        case_name, most, u_dut.u_cabac.u_hold.u_hold_cover.full_committed_count,
+        u_dut.u_cabac.u_hold.u_hold_cover.full_open_count, coder_items, coder_bytes);
+    if (most > hold_most) hold_most = most;
   endtask
 
   function automatic void set_bus_defaults();
@@ -2872,9 +2906,10 @@ module tb_top;
 
   initial begin
     string cases;
-    string names     [$];
+    string names      [$];
     int    start;
     string hold_text;
+    int    hold_words;
     failures = 0;
     cycle    = 0;
     if (!$value$plusargs("build=%s", build_dir)) begin
@@ -2929,6 +2964,9 @@ module tb_top;
       failures++;
     end
     check_write_watch();
+    if ($value$plusargs("hold_words=%d", hold_words) && hold_most < hold_words) begin
+      fail($sformatf("at most %0d words in the output hold, %0d expected", hold_most, hold_words));
+    end
 
     // o_irq may keep its level in the first cycle of a reset, being a register
     if (ports_checked) begin
