@@ -164,6 +164,7 @@ Statement                         Effect
 ``drain``                         Wait until every job has been reported and checked
 ``wait_irq``                      Push the queued jobs and wait for ``o_irq`` without polling
 ``hold cycles=N``                 Stop the ring reader for N cycles
+``write_stall cycles=N``          Hold AWREADY and WREADY low for N cycles
 ``abort at=N``                    Write CTRL.ABORT after N cycles, then wait for ABORT_DONE
 ``abort read=N``                  The same once N read bursts are outstanding
 ``abort full=N``                  Stop the ring reader and abort once no write beat has been
@@ -310,6 +311,8 @@ Variant                MAX_WIDTH READ_OUTSTANDING Cases
 ``top.write_order``    7680      4                write_order, with a ring that takes a write
                                                   address only once the first beat of its burst is
                                                   presented (``+aw_after_w``)
+``top.write_stall``    7680      4                write_stall, requiring at least 768 words in the
+                                                  output hold of alr_cabac (``+hold_words=768``)
 ====================== ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -424,7 +427,25 @@ write_hold      Frames, an abort and a write error while write responses are hel
                 first cycle after it, each followed by a frame that must encode correctly
 write_order     Frames, and an abort, with a ring that takes a write address only once the first
                 beat of its burst is presented
+write_stall     The write channel stalled for 60,000 or 40,000 cycles from the statement, over
+                uniform noise at QP 19 with macroblocks just below the macroblock limit, gaussian
+                noise at QP 14 with ``testsrc2`` at QP 12, and uniform noise at QP 12 whose
+                macroblocks are all converted to I_PCM
 =============== ======================================================================================
+
+In ``top.write_stall`` the testbench reads the pointers of the coder's output hold through the
+cover module of the coder unit test (see Output hold full), counts the data items and bytes at
+the coder's output, and prints both with the entries into the full states. In the last run the
+hold filled to at most 1,041 of its 2,048 words, and the coder's 16,472 data items carried
+17,062 bytes. Neither full state is reached at the top level. A mark or slice item in the hold
+RAM takes one of the 4 entries of its side FIFO, so the RAM holds the data of at most five
+macroblocks. Each leaves at most about 3,250 final bits in it (``MB_LIMIT_BITS`` and the segment
+that passes it), or 384 samples and a few bits for an I_PCM form, plus the outstanding bits
+from earlier macroblocks that become final in it. Even at one byte per item, five such
+macroblocks and four flag words come to about 2,039 words, so a full hold needs five
+consecutive macroblocks at the limit held at once and a run of outstanding bits that no
+top-level content builds. The full states are therefore covered only by ``cabac.hold_full``,
+where the released runs of about 12,300 bits fill them.
 
 On uniform noise one conversion spreads to the rest of its slice. The contexts after an I_PCM
 macroblock are those from before it, except for the one of its ``mb_type`` bin, so every later
@@ -703,6 +724,62 @@ stream pass are placed after a run of a later candidate was taken, within 8 cycl
 (``+flush_at`` and ``+reset_at`` name the frame and macroblock). With ``+trace_runs`` the test
 prints every run, decision and commit report with its cycle and macroblock.
 
+Coder unit test
+---------------
+
+The coder unit test (``dv/unit/cabac``) runs ``alr_cabac`` behind a clock gate enabled by its
+own ``o_busy``, as in the top level. The C coder ``cabac_ref.c`` writes the bin trace and the
+expected bytes, marks, bit counts and verdicts of every slice, and the testbench compares every
+item, bit count and verdict with them. It sends the bins of a macroblock above
+``MB_LIMIT_SAFE`` and then waits for its verdict, as ``alr_se`` does, and it sends an aborted
+macroblock until its abort verdict and then its I_PCM form.
+
+The slices of a trace are numbered from 0. Slices 2 and 5 hold directed outstanding runs, one
+ended by a carry and one without. Slices 3 and 7 are cut by a flush and by a reset. Slices 8
+and 9 build runs of about 8,700 and 17,500 bits that become final in a macroblock then sent
+again as I_PCM. The other slices hold random macroblocks, with an I_PCM macroblock first, last,
+in the middle or alone. Besides its stall percentage, the output stops for 300 cycles in about
+one cycle in 1,000.
+
+============= ==== ====== ============= ==========================================================
+Variant       Seed Slices Output stall  Purpose
+============= ==== ====== ============= ==========================================================
+``stall``     1    12     30%           All slice kinds with a busy output
+``stream``    2    16     none          Bins at the coder's own rate
+``slow``      3    10     75%           A mostly stalled output
+``nobypass``  4    10     30%           No bypass bins, so the bypass channel stays idle
+``short``     106  2      none          No bypass bins. The last segment of a slice enters stage 3
+                                        with nothing behind it
+``hold_full`` 7    6      20%           The output hold full of committed words, and full with
+                                        words not committed (``+hold_full``, see below)
+============= ==== ====== ============= ==========================================================
+
+Output hold full
+~~~~~~~~~~~~~~~~
+
+The output hold writes an item into its RAM only behind an item of a macroblock without a
+verdict, and every mark or slice item in the RAM takes one of the 4 entries of the side FIFO
+(Entropy coder, Output hold). A full RAM therefore holds the data of at most five macroblocks.
+A macroblock of 3,100 bits fills about 350 words in this test, so only an outstanding run
+that becomes final can fill the 2,048 words. With ``+hold_full`` the C coder builds slices 1
+and 4 for this. Four macroblocks build a run of about 12,300 outstanding bits, and the fifth
+releases it and codes 3,100 bits of its own (about 1,110 words). Two macroblocks of 3,100 bits
+follow. The trace marks the fifth macroblock, and before it the testbench waits until the
+output has been empty for 64 cycles. It then holds ``i_out_ready`` low until ``o_busy`` has
+been low for 64 cycles, and releases it.
+
+In slice 1, a macroblock with a run of 3,300 bits and no final bits is then aborted, and the
+384 samples of its I_PCM form, which is committed from its start, fill the hold. In slice 4,
+two more macroblocks of 3,100 bits follow, and the hold fills while the first of them has no
+verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hold`` and counts the
+entries into two states of its pointers: all 2,048 words in use and committed
+(``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and
+all in use with some not committed. The variant fails when either count is 0. In the last run
+the output was held for 3,661 cycles in slice 1 and the hold ended with 2,048 committed words,
+and for 3,179 cycles in slice 4, where it ended with 1,793 of its 2,048 words committed. On a
+copy of the tree with the hold of the earlier pointers, one bit narrower, the variant stopped at
+the watchdog (3,000,000 cycles) with one of its five complete slices out.
+
 Cover points
 ------------
 
@@ -800,6 +877,11 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Carry through a long outstanding run next to emulation prevention bytes
      - ``top.basic`` (content, job ``carry``), ``cabac`` for runs of any length
      - Requirement ``carry:10`` and the stream check
+   * - Output hold of alr_cabac with all 2,048 words in use, all committed and some not
+       committed, then the output resumed
+     - ``cabac.hold_full``, ``top.write_stall`` for the fill reachable at the top level
+     - Counts of ``tb_cabac_hold_cover``, byte and mark checks against the C coder, stream and
+       decoding checks
    * - Fourth candidate winning on consecutive blocks
      - ``top.basic`` (single, job ``fourth``)
      - Requirement ``fourth:3`` and the stream check
@@ -1254,9 +1336,9 @@ again (observed). With 2048 words the same state follows when a long stall of al
 whole RAM behind a committed macroblock. The pointers of ``alr_cabac_hold`` now carry one bit
 above the RAM address, with an assertion that ties them to the held count, and ``hold_full``
 asserts that a RAM full of committed words is read whenever the output FIFO has room. It passes
-to depth 24 in about 30 s. No simulation test has filled the 2048-word hold with committed
-words, so the fault was not seen there, and no cover shows that the new assertion's condition
-is reached on the changed hold. ``hold_bound`` reached step 33 of 42 in about 2 minutes and was
+to depth 24 in about 30 s. In simulation, ``cabac.hold_full`` fills the 2048-word hold with
+committed words and then resumes the output, with a cover on that state (see Output hold
+full). On a copy of the tree with the earlier pointers it stops at its watchdog. ``hold_bound`` reached step 33 of 42 in about 2 minutes and was
 stopped.
 
 Had part c passed in full, the argument for 12 bins would have been: part a gives, for
