@@ -436,16 +436,16 @@ write_stall     The write channel stalled for 60,000 or 40,000 cycles from the s
 In ``top.write_stall`` the testbench reads the pointers of the coder's output hold through the
 cover module of the coder unit test (see Output hold full), counts the data items and bytes at
 the coder's output, and prints both with the entries into the full states. In the last run the
-hold filled to at most 1,041 of its 2,048 words, and the coder's 16,472 data items carried
-17,062 bytes. Neither full state is reached at the top level. A mark or slice item in the hold
-RAM takes one of the 4 entries of its side FIFO, so the RAM holds the data of at most five
-macroblocks. Each leaves at most about 3,250 final bits in it (``MB_LIMIT_BITS`` and the segment
-that passes it), or 384 samples and a few bits for an I_PCM form, plus the outstanding bits
-from earlier macroblocks that become final in it. Even at one byte per item, five such
-macroblocks and four flag words come to about 2,039 words, so a full hold needs five
-consecutive macroblocks at the limit held at once and a run of outstanding bits that no
-top-level content builds. The full states are therefore covered only by ``cabac.hold_full``,
-where the released runs of about 12,300 bits fill them.
+hold filled to at most 1,041 of its 2,048 words (``make test``, ``top.write_stall``), and the
+coder's 16,472 data items carried 17,062 bytes. Neither full state is reached at the top level.
+A mark or slice item in the hold RAM takes one of the 4 entries of its side FIFO, so the RAM
+holds the data of at most five macroblocks. Each leaves at most about 3,250 final bits in it
+(``MB_LIMIT_BITS`` and the segment that passes it), or 384 samples and a few bits for an I_PCM
+form, plus the outstanding bits from earlier macroblocks that become final in it. Even at one
+byte per item, five such macroblocks and four flag words come to about 2,039 words, so a full
+hold needs five consecutive macroblocks at the limit held at once and a run of outstanding bits
+that no top-level content builds. The full states are therefore covered only by
+``cabac.hold_full``, where the released runs of about 12,300 bits fill them.
 
 On uniform noise one conversion spreads to the rest of its slice. The contexts after an I_PCM
 macroblock are those from before it, except for the one of its ``mb_type`` bin, so every later
@@ -730,9 +730,9 @@ Coder unit test
 The coder unit test (``dv/unit/cabac``) runs ``alr_cabac`` behind a clock gate enabled by its
 own ``o_busy``, as in the top level. The C coder ``cabac_ref.c`` writes the bin trace and the
 expected bytes, marks, bit counts and verdicts of every slice, and the testbench compares every
-item, bit count and verdict with them. It sends the bins of a macroblock above
-``MB_LIMIT_SAFE`` and then waits for its verdict, as ``alr_se`` does, and it sends an aborted
-macroblock until its abort verdict and then its I_PCM form.
+item, bit count and verdict with them. It sends the bins of a macroblock that ``alr_se`` would
+await (above ``MB_LIMIT_SAFE`` or behind a long outstanding run) and then waits for its
+verdict, and it sends an aborted macroblock until its abort verdict and then its I_PCM form.
 
 The slices of a trace are numbered from 0. Slices 2 and 5 hold directed outstanding runs, one
 ended by a carry and one without. Slices 3 and 7 are cut by a flush and by a reset. Slices 8
@@ -765,20 +765,21 @@ that becomes final can fill the 2,048 words. With ``+hold_full`` the C coder bui
 and 4 for this. Four macroblocks build a run of about 12,300 outstanding bits, and the fifth
 releases it and codes 3,100 bits of its own (about 1,110 words). Two macroblocks of 3,100 bits
 follow. The trace marks the fifth macroblock, and before it the testbench waits until the
-output has been empty for 64 cycles. It then holds ``i_out_ready`` low until ``o_busy`` has
-been low for 64 cycles, and releases it.
+output has been empty for 64 cycles, so that the first word of the RAM is that macroblock's. It
+then holds ``i_out_ready`` low until ``o_busy`` has been low for 64 cycles, and releases it.
 
-In slice 1, a macroblock with a run of 3,300 bits and no final bits is then aborted, and the
-384 samples of its I_PCM form, which is committed from its start, fill the hold. In slice 4,
-two more macroblocks of 3,100 bits follow, and the hold fills while the first of them has no
-verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hold`` and counts the
-entries into two states of its pointers: all 2,048 words in use and committed
-(``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and
-all in use with some not committed. The variant fails when either count is 0. In the last run
-the output was held for 3,661 cycles in slice 1 and the hold ended with 2,048 committed words,
-and for 3,179 cycles in slice 4, where it ended with 1,793 of its 2,048 words committed. On a
-copy of the tree with the hold of the earlier pointers, one bit narrower, the variant stopped at
-the watchdog (3,000,000 cycles) with one of its five complete slices out.
+In slice 1, a macroblock with a run of 3,300 bits and no final bits is then aborted by its size,
+and the 384 samples of its I_PCM form, which is committed from its start, fill the hold. In
+slice 4, two more macroblocks of 3,100 bits follow, and the hold fills while the first of them
+has no verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hold`` and counts
+the entries into two states of its pointers: all 2,048 words in use and committed
+(``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and all
+in use with some not committed. The variant fails when either count is 0. In the last run
+(``make test``, ``cabac.hold_full``) the output was held for 3,661 cycles in slice 1 and the
+hold ended with 2,048 committed words, and for 3,179 cycles in slice 4, where it ended with
+1,793 of its 2,048 words committed. On a copy of the tree with the hold of the earlier pointers,
+one bit narrower, the variant stopped at the watchdog (3,000,000 cycles) with one of its five
+complete slices out.
 
 Cover points
 ------------
