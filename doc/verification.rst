@@ -437,15 +437,17 @@ In ``top.write_stall`` the testbench reads the pointers of the coder's output ho
 cover module of the coder unit test (see Output hold full), counts the data items and bytes at
 the coder's output, and prints both with the entries into the full states. In the last run the
 hold filled to at most 1,041 of its 2,048 words (``make test``, ``top.write_stall``), and the
-coder's 16,472 data items carried 17,062 bytes. Neither full state is reached at the top level.
-A mark or slice item in the hold RAM takes one of the 4 entries of its side FIFO, so the RAM
-holds the data of at most five macroblocks. Each leaves at most about 3,250 final bits in it
-(``MB_LIMIT_BITS`` and the segment that passes it), or 384 samples and a few bits for an I_PCM
-form, plus the outstanding bits from earlier macroblocks that become final in it. Even at one
-byte per item, five such macroblocks and four flag words come to about 2,039 words, so a full
-hold needs five consecutive macroblocks at the limit held at once and a run of outstanding bits
-that no top-level content builds. The full states are therefore covered only by
-``cabac.hold_full``, where the released runs of about 12,300 bits fill them.
+coder's 16,472 data items carried 17,062 bytes. Of the top-level variants run with this count
+(basic, errors, coder, write_hold, write_order and write_stall), ``top.write_hold`` filled the
+hold the most, to 1,187 words. Neither full state is reached at the top level. A mark or slice
+item in the hold RAM takes one of the 4 entries of its side FIFO, so the RAM holds the data of
+at most five macroblocks. Each leaves at most about 3,250 final bits in it (``MB_LIMIT_BITS``
+and the segment that passes it), or 384 samples and a few bits for an I_PCM form, plus the
+outstanding bits from earlier macroblocks that become final in it. Even at one byte per item,
+five such macroblocks and four flag words come to about 2,039 words, so a full hold needs five
+consecutive macroblocks at the limit held at once and a run of outstanding bits that no
+top-level content builds. The full states are therefore covered only by ``cabac.hold_full``,
+where the released runs of about 12,300 bits fill them.
 
 On uniform noise one conversion spreads to the rest of its slice. The contexts after an I_PCM
 macroblock are those from before it, except for the one of its ``mb_type`` bin, so every later
