@@ -223,11 +223,12 @@ its reason.
   renormalization events. A Verilator run of the miter harness on 4,000 random slices
   (`cabac_miter.default`) matches, and the context initialization is covered by simulation
   only.
-- The output hold of `alr_cabac` could stop for good once all its 2,048 words held committed
-  data behind a long stall of `alr_nal`, because its pointers could not tell a full RAM from an
-  empty one. A proof found it at 4 words (`cabac_join` `hold_full`), and the pointers now carry
-  one more bit. No simulation test fills the hold with committed words, so neither the fault
-  nor the fix has been seen in simulation.
+- The output hold of `alr_cabac` fills all 2,048 words only when an outstanding run of thousands
+  of bits becomes final. `cabac.hold_full` reaches that state with every word committed and with
+  255 words not committed, then resumes the output bit exact. On a copy with the hold pointers
+  from before their fix it stops at the watchdog. At the top level the hold's side FIFO of four
+  entries limits it to about five macroblocks, and no content builds such a run, so it filled
+  to at most 1,187 words (`top.write_hold`, 1,041 in `top.write_stall`).
 - A macroblock withdrawn after a long outstanding run with bytes already out (design review
   case 20) is tested in the coder unit test only (slices 8 and 9 of `dv/unit/cabac`). No
   top-level content is known to build a run of thousands of outstanding bits.
