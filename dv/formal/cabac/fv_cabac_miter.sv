@@ -6,9 +6,9 @@ module fv_cabac_miter
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;
 #(
-    parameter int unsigned BINS     = 12,
-    parameter int unsigned CONTEXTS = 8,
-    parameter int unsigned DEADLINE = 40,
+    parameter int unsigned BINS      = 12,
+    parameter int unsigned CONTEXTS  = 8,
+    parameter int unsigned DEADLINE  = 40,
     parameter bit          FREE_INIT = 1'b1
 ) (
     input logic i_clk,
@@ -36,154 +36,94 @@ module fv_cabac_miter
   localparam int unsigned SLOTS = 16;
   localparam int unsigned INDEX_W = 4;
 
-  logic                        first_r = 1'b1;
-  logic                        started_r;
-  logic                        rst_n;
-  logic        [BINS-1:0][1:0] kind_r;
-  logic        [BINS-1:0]      bin_r;
-  logic        [BINS-1:0][2:0] ctx_r;
-  logic        [BINS-1:0]      mb_end_r;
-  logic        [     3:0]      length_r;
-  slice_info_t                 slice_r;
-  logic        [     7:0]      position_r;
-  logic        [     3:0]      mb_pick_r;
+  logic first_r = 1'b1;
+  logic rst_n;
 
   assign rst_n = !first_r;
 
   always_ff @(posedge i_clk) begin
-    first_r   <= 1'b0;
-    started_r <= !first_r;
-    if (first_r) begin
-      kind_r     <= i_kind;
-      bin_r      <= i_bin;
-      ctx_r      <= i_ctx;
-      mb_end_r   <= i_mb_end;
-      length_r   <= i_length;
-      slice_r    <= i_slice;
-      position_r <= i_position;
-      mb_pick_r  <= i_mb_pick;
-    end
+    first_r <= 1'b0;
   end
 
-  // regular channel entries between the slice tokens, and the bypass stream
+  // four-bin coder on the slice
+  logic       [        3:0] length_r;
+  logic       [        7:0] position_r;
+  logic       [        3:0] mb_pick_r;
+  logic                     started_r;
+  logic       [        7:0] cycle_r;
   reg_entry_t [  SLOTS-1:0] entries;
   logic       [INDEX_W-1:0] entry_total;
   logic       [  SLOTS-1:0] bypass;
   logic       [INDEX_W-1:0] bypass_total;
+  logic                     core_seen;
+  logic                     core_bit;
+  logic       [        7:0] core_stream_bits;
+  logic                     core_ended;
+  logic       [       31:0] core_bins;
+  logic       [        3:0] core_mbs;
+  logic                     core_picked;
+  mb_bits_t                 core_pick_bits;
+  logic                     core_verdict_valid;
+  logic                     core_verdict_pcm;
 
-  always_comb begin
-    entries          = '0;
-    bypass           = '0;
-    entries[0].kind  = REG_SLICE_START;
-    entries[0].slice = slice_r;
-    entry_total      = INDEX_W'(1);
-    bypass_total     = '0;
-    for (int index = 0; index < BINS; index++) begin
-      if (index < 32'(length_r)) begin
-        if (kind_r[index] == BIN_BYPASS) begin
-          bypass[bypass_total] = bin_r[index];
-          bypass_total = bypass_total + 1'b1;
-          entries[entry_total-1'b1].bypass_count = entries[entry_total-1'b1].bypass_count + 1'b1;
-        end else begin
-          entries[entry_total].kind = (kind_r[index] == BIN_TERMINATE) ? REG_TERMINATE : REG_BIN;
-          entries[entry_total].bin = bin_r[index];
-          entries[entry_total].ctx = CTX_W'(ctx_r[index]);
-          entries[entry_total].mb_end = mb_end_r[index];
-          entries[entry_total].slice = slice_r;
-          entry_total = entry_total + 1'b1;
-        end
-      end
-    end
-    entries[entry_total].kind  = REG_SLICE_END;
-    entries[entry_total].slice = slice_r;
-    entry_total                = entry_total + 1'b1;
-  end
-
-  // four-bin coder
-  logic                                   core_reg_valid;
-  logic                                   core_reg_ready;
-  logic              [REG_LANE_CNT_W-1:0] core_reg_count;
-  reg_entry_t        [     REG_LANES-1:0] core_reg_entries;
-  logic                                   core_byp_valid;
-  logic                                   core_byp_ready;
-  logic              [BYP_LANE_CNT_W-1:0] core_byp_count;
-  logic              [     BYP_LANES-1:0] core_byp_bins;
-  logic                                   core_out_valid;
-  out_item_t                              core_out_item;
-  logic                                   core_bits_valid;
-  mb_bits_t                               core_bits;
-  logic                                   core_verdict_valid;
-  logic                                   core_verdict_pcm;
-  logic                                   core_idle;
-  logic                                   core_busy;
-
-  fv_cabac_feed #(
-      .SLOTS  (SLOTS),
-      .INDEX_W(INDEX_W)
-  ) u_core_feed (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_start       (started_r),
-      .i_entries     (entries),
-      .i_entry_total (entry_total),
-      .i_bypass      (bypass),
-      .i_bypass_total(bypass_total),
-      .i_group       (i_core_group),
-      .i_byp_group   (i_core_byp_group),
-      .o_reg_valid   (core_reg_valid),
-      .i_reg_ready   (core_reg_ready),
-      .o_reg_count   (core_reg_count),
-      .o_reg_entries (core_reg_entries),
-      .o_byp_valid   (core_byp_valid),
-      .i_byp_ready   (core_byp_ready),
-      .o_byp_count   (core_byp_count),
-      .o_byp_bins    (core_byp_bins)
-  );
-
-  alr_cabac #(
-      .CONTEXTS       (CONTEXTS),
-      .REG_FIFO_DEPTH (2),
-      .BYP_FIFO_DEPTH (2),
-      .DESC_FIFO_DEPTH(8),
-      .HOLD_WORDS     (16)
-  ) u_core (
+  fv_cabac_slice_core #(
+      .BINS    (BINS),
+      .CONTEXTS(CONTEXTS),
+      .SLOTS   (SLOTS),
+      .INDEX_W (INDEX_W)
+  ) u_slice (
       .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_flush        (1'b0),
-      .o_idle         (core_idle),
-      .o_busy         (core_busy),
-      .i_reg_valid    (core_reg_valid),
-      .o_reg_ready    (core_reg_ready),
-      .i_reg_count    (core_reg_count),
-      .i_reg_entries  (core_reg_entries),
-      .i_byp_valid    (core_byp_valid),
-      .o_byp_ready    (core_byp_ready),
-      .i_byp_count    (core_byp_count),
-      .i_byp_bins     (core_byp_bins),
-      .o_out_valid    (core_out_valid),
-      .i_out_ready    (1'b1),
-      .o_out_item     (core_out_item),
-      .o_bits_valid   (core_bits_valid),
-      .o_bits         (core_bits),
+      .i_first        (first_r),
+      .i_kind         (i_kind),
+      .i_bin          (i_bin),
+      .i_ctx          (i_ctx),
+      .i_mb_end       (i_mb_end),
+      .i_length       (i_length),
+      .i_slice        (i_slice),
+      .i_position     (i_position),
+      .i_mb_pick      (i_mb_pick),
+      .i_group        (i_core_group),
+      .i_byp_group    (i_core_byp_group),
+      .o_kind         (),
+      .o_bin          (),
+      .o_ctx          (),
+      .o_mb_end       (),
+      .o_length       (length_r),
+      .o_position     (position_r),
+      .o_mb_pick      (mb_pick_r),
+      .o_started      (started_r),
+      .o_cycle        (cycle_r),
+      .o_entries      (entries),
+      .o_entry_total  (entry_total),
+      .o_bypass       (bypass),
+      .o_bypass_total (bypass_total),
+      .o_seen         (core_seen),
+      .o_bit          (core_bit),
+      .o_stream_bits  (core_stream_bits),
+      .o_ended        (core_ended),
+      .o_bins         (core_bins),
+      .o_mbs          (core_mbs),
+      .o_picked       (core_picked),
+      .o_pick_bits    (core_pick_bits),
       .o_verdict_valid(core_verdict_valid),
       .o_verdict_pcm  (core_verdict_pcm)
   );
 
   // one-bin coder
-  logic                                   ref_reg_valid;
-  logic                                   ref_reg_ready;
-  logic              [REG_LANE_CNT_W-1:0] ref_reg_count;
-  reg_entry_t        [     REG_LANES-1:0] ref_reg_entries;
-  logic                                   ref_byp_valid;
-  logic                                   ref_byp_ready;
-  logic              [BYP_LANE_CNT_W-1:0] ref_byp_count;
-  logic              [     BYP_LANES-1:0] ref_byp_bins;
-  logic                                   ref_out_valid;
-  out_item_t                              ref_out_item;
-  logic                                   ref_bits_valid;
-  mb_bits_t                               ref_bits;
-  logic                                   ref_idle;
-  logic                                   ref_busy;
+  logic                            ref_reg_valid;
+  logic                            ref_reg_ready;
+  logic       [REG_LANE_CNT_W-1:0] ref_reg_count;
+  reg_entry_t [     REG_LANES-1:0] ref_reg_entries;
+  logic                            ref_byp_valid;
+  logic                            ref_byp_ready;
+  logic       [BYP_LANE_CNT_W-1:0] ref_byp_count;
+  logic       [     BYP_LANES-1:0] ref_byp_bins;
+  logic                            ref_out_valid;
+  out_item_t                       ref_out_item;
+  logic                            ref_bits_valid;
+  mb_bits_t                        ref_bits;
+  logic                            ref_idle;
+  logic                            ref_busy;
 
   fv_cabac_feed #(
       .SLOTS  (SLOTS),
@@ -234,43 +174,15 @@ module fv_cabac_miter
       .o_bits       (ref_bits)
   );
 
-  // what each coder gives
-  logic           core_seen;
-  logic           core_bit;
-  logic     [7:0] core_stream_bits;
-  logic           core_ended;
-  logic     [31:0] core_bins;
-  logic     [3:0] core_mbs;
-  logic           core_picked;
-  mb_bits_t       core_pick_bits;
-  logic           ref_seen;
-  logic           ref_bit;
-  logic     [7:0] ref_stream_bits;
-  logic           ref_ended;
+  // what the one-bin coder gives
+  logic            ref_seen;
+  logic            ref_bit;
+  logic     [ 7:0] ref_stream_bits;
+  logic            ref_ended;
   logic     [31:0] ref_bins;
-  logic     [3:0] ref_mbs;
-  logic           ref_picked;
-  mb_bits_t       ref_pick_bits;
-
-  fv_cabac_watch u_core_watch (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_position   (position_r),
-      .i_mb_pick    (mb_pick_r),
-      .i_out_valid  (core_out_valid),
-      .i_out_ready  (1'b1),
-      .i_out_item   (core_out_item),
-      .i_bits_valid (core_bits_valid),
-      .i_bits       (core_bits),
-      .o_seen       (core_seen),
-      .o_bit        (core_bit),
-      .o_stream_bits(core_stream_bits),
-      .o_ended      (core_ended),
-      .o_bins       (core_bins),
-      .o_mbs        (core_mbs),
-      .o_picked     (core_picked),
-      .o_pick_bits  (core_pick_bits)
-  );
+  logic     [ 3:0] ref_mbs;
+  logic            ref_picked;
+  mb_bits_t        ref_pick_bits;
 
   fv_cabac_watch u_ref_watch (
       .i_clk        (i_clk),
@@ -291,17 +203,6 @@ module fv_cabac_miter
       .o_picked     (ref_picked),
       .o_pick_bits  (ref_pick_bits)
   );
-
-  // cycles since the reset, so that every slice is seen to its end within the depth
-  logic [7:0] cycle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      cycle_r <= '0;
-    end else if (cycle_r != '1) begin
-      cycle_r <= cycle_r + 1'b1;
-    end
-  end
 
 `ifdef FORMAL
   logic contexts_set_r = 1'b0;
@@ -332,8 +233,8 @@ module fv_cabac_miter
     if (started_r && !contexts_set_r) begin
       for (int index = 0; index < CONTEXTS; index++) begin
         assume (u_ref.u_ctx.ctx_r[index].state <= 6'd62);
-        assume (u_core.u_hpc.u_ctx.ctx_r[index].state == u_ref.u_ctx.ctx_r[index].state);
-        assume (u_core.u_hpc.u_ctx.ctx_r[index].mps == u_ref.u_ctx.ctx_r[index].mps);
+        assume (u_slice.u_core.u_hpc.u_ctx.ctx_r[index].state == u_ref.u_ctx.ctx_r[index].state);
+        assume (u_slice.u_core.u_hpc.u_ctx.ctx_r[index].mps == u_ref.u_ctx.ctx_r[index].mps);
       end
     end
     if (!first_r) begin
@@ -368,21 +269,34 @@ module fv_cabac_miter
 `else
   a_miter_bit :
   assert property (@(posedge i_clk) disable iff (first_r) core_seen && ref_seen |-> core_bit == ref_bit)
-  else $error("stream bit %0d is %0d in the four-bin coder and %0d in the one-bin coder",
-              position_r, core_bit, ref_bit);
+  else
+    $error(
+        "stream bit %0d is %0d in the four-bin coder and %0d in the one-bin coder",
+        position_r,
+        core_bit,
+        ref_bit
+    );
 
   a_miter_slice :
   assert property (@(posedge i_clk) disable iff (first_r)
     core_ended && ref_ended |-> (core_stream_bits == ref_stream_bits) && (core_bins == ref_bins)
         && (core_mbs == ref_mbs) && (core_picked == ref_picked))
-  else $error("slice of %0d and %0d bits, %0d and %0d bins", core_stream_bits, ref_stream_bits,
-              core_bins, ref_bins);
+  else
+    $error(
+        "slice of %0d and %0d bits, %0d and %0d bins",
+        core_stream_bits,
+        ref_stream_bits,
+        core_bins,
+        ref_bins
+    );
 
   a_miter_mb_bits :
   assert property (@(posedge i_clk) disable iff (first_r)
     core_picked && ref_picked |-> core_pick_bits == ref_pick_bits)
-  else $error("macroblock %0d has %0d and %0d bits", mb_pick_r, core_pick_bits.bits,
-              ref_pick_bits.bits);
+  else
+    $error(
+        "macroblock %0d has %0d and %0d bits", mb_pick_r, core_pick_bits.bits, ref_pick_bits.bits
+    );
 
   a_miter_deadline :
   assert property (@(posedge i_clk) disable iff (first_r)

@@ -254,7 +254,7 @@ module tb_cabac_miter;
         ref_byp_group  = BYP_LANE_CNT_W'($urandom_range(1, BYP_LANES));
         @(negedge clk);
         cycle++;
-        if (!u_miter.core_ended && !u_miter.u_core.u_hpc.u_ctx.o_init_busy) begin
+        if (!u_miter.core_ended && !u_miter.u_slice.u_core.u_hpc.u_ctx.o_init_busy) begin
           core_cycles++;
         end
       end

@@ -9,6 +9,7 @@ dv/formal/cabac/ref/fv_onebin_pack.sv
 dv/formal/cabac/ref/fv_onebin.sv
 dv/formal/cabac/fv_cabac_feed.sv
 dv/formal/cabac/fv_cabac_watch.sv
+dv/formal/cabac/fv_cabac_slice_core.sv
 dv/formal/cabac/fv_cabac_miter.sv
 dv/formal/cabac_hpc/fv_cabac_hpc_ref_pkg.sv
 dv/formal/cabac/fv_cabac_std_pkg.sv

@@ -6,7 +6,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv alr_cabac_init_rom.sv fv_cabac_ctx_free.sv alr_cabac_hpc_window.sv alr_cabac_hpc_range.sv alr_cabac_hpc.sv alr_cabac_front.sv alr_cabac_merge.sv alr_cabac_low.sv alr_cabac_emit.sv alr_cabac_pack.sv alr_cabac_hold.sv alr_cabac.sv fv_onebin_pkg.sv fv_onebin_lps_rom.sv fv_onebin_lps.sv fv_onebin_ctx.sv fv_onebin_seq.sv fv_onebin_arith.sv fv_onebin_pack.sv fv_onebin.sv fv_cabac_feed.sv fv_cabac_watch.sv fv_cabac_miter.sv --top fv_cabac_miter
+read_slang -D FORMAL -D SYNTHESIS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv alr_cabac_init_rom.sv fv_cabac_ctx_free.sv alr_cabac_hpc_window.sv alr_cabac_hpc_range.sv alr_cabac_hpc.sv alr_cabac_front.sv alr_cabac_merge.sv alr_cabac_low.sv alr_cabac_emit.sv alr_cabac_pack.sv alr_cabac_hold.sv alr_cabac.sv fv_onebin_pkg.sv fv_onebin_lps_rom.sv fv_onebin_lps.sv fv_onebin_ctx.sv fv_onebin_seq.sv fv_onebin_arith.sv fv_onebin_pack.sv fv_onebin.sv fv_cabac_feed.sv fv_cabac_watch.sv fv_cabac_slice_core.sv fv_cabac_miter.sv --top fv_cabac_miter
 prep -top fv_cabac_miter
 memory_map
 opt -fast
@@ -39,4 +39,5 @@ opt -fast
 ../ref/fv_onebin.sv
 ../fv_cabac_feed.sv
 ../fv_cabac_watch.sv
+../fv_cabac_slice_core.sv
 ../fv_cabac_miter.sv
