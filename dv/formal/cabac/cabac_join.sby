@@ -4,6 +4,9 @@ fifo_4
 fifo_8
 fifo_16
 front
+front_count rank
+front_move rank
+front_rank rank
 desc
 desc_bound
 hold
@@ -19,9 +22,11 @@ fifo_4: depth 3
 fifo_8: depth 3
 fifo_16: depth 3
 front: mode prove
+rank: mode prove
 desc: mode prove
 hold: mode prove
 front: depth 1
+rank: depth 1
 desc: depth 1
 hold: depth 1
 desc_bound: mode bmc
@@ -35,6 +40,7 @@ fifo_4: smtbmc yices
 fifo_8: smtbmc yices
 fifo_16: smtbmc yices
 front: smtbmc bitwuzla
+rank: smtbmc bitwuzla
 desc: smtbmc bitwuzla
 hold: smtbmc bitwuzla
 desc_bound: abc bmc3
@@ -50,6 +56,10 @@ desc: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc_
 desc_bound: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc -G DEADLINE=42
 hold: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold
 hold_full: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G STALLS=24 -G DEADLINE=255
+front_count: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D JOIN_RANK -D JOIN_RANK_COUNT alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front
+front_move: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D JOIN_RANK -D JOIN_RANK_MOVE alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front
+front_rank: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D JOIN_RANK alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front
+rank: chformal -assert -remove a:src=fv_cabac_join_hpc.sv*
 prep
 flatten
 memory_map

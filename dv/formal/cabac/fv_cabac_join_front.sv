@@ -1,6 +1,19 @@
 // Front of the join: alr_cabac from its two channels to the inputs of the merge, with stand-ins
 // for stages 1 and 2 and the merge. The merge must be offered the regular bins and slice tokens
 // of the slice in order, with their tags, and the bypass bins in order.
+// The rank argument is proved in three tasks: the counts, then the move in every cycle without a
+// stall taking the counts as proved, then the rank taking both as proved.
+`ifdef JOIN_RANK_COUNT
+`define rank_count assert
+`else
+`define rank_count assume
+`endif
+`ifdef JOIN_RANK_MOVE
+`define rank_move assert
+`else
+`define rank_move assume
+`endif
+
 module fv_cabac_join_front
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;
@@ -432,47 +445,181 @@ module fv_cabac_join_front
 
 
 `ifdef JOIN_RANK
-  // Progress by induction. Every entry counts the stage it has reached, and every cycle without
-  // a stall moves one entry or bin on or ends the initialization, so the rank rises by at least 1
-  // until the slice is through. The rank is at most 86 for 12 bins, which bounds the cycles.
+  // Progress by induction over counts alone. Every entry and bypass bin counts the stage it has
+  // reached, and every cycle without a stall moves one on or ends the initialization, so the
+  // rank rises by at least 1 until the slice is through. The rank is at most 86 for 12 bins,
+  // which bounds the cycles. Kinds, values and order are left to the safety task.
+  //
+  // The harness counts the entries that have passed each edge between stages, a token passing
+  // the edges of the stages it skips. The rank is the sum of these counts, so that it takes no
+  // multiplication and its rise follows from the moves of one cycle by addition alone. Separate
+  // invariants tie the difference of two neighboring counts to the stage between them.
+  logic [7:0] feed_move;
+  logic [7:0] load_move;
+  logic [7:0] token_move;
+  logic [7:0] accept_move;
+  logic [7:0] queue_move;
+  logic [7:0] result_move;
+  logic [7:0] take_move;
+  logic [7:0] byp_in_move;
+  logic [7:0] byp_out_move;
+  logic [7:0] fed_r;
+  logic [7:0] loaded_r;
+  logic [7:0] accepted_r;
+  logic [7:0] queued_r;
+  logic [7:0] resulted_r;
+  logic [7:0] byp_fed_r;
+  logic [7:0] reg_content;
+  logic [7:0] coded_content;
+  logic [7:0] byp_content;
   logic [7:0] rank;
   logic [7:0] rank_r;
+  logic       moved;
   logic       live_r;
   logic       done;
 
-  assign done = closed_r && (bypass_r == bypass_total);
+  assign done = (entry_r == entry_total) && (bypass_r == bypass_total);
 
+  // moves of this cycle
+  assign feed_move = (reg_valid && reg_ready) ? 8'(reg_count) : '0;
+  assign load_move = u_core.u_front.load ? 8'(u_core.u_front.run) : '0;
+  assign token_move = u_core.u_front.take_token ? 8'd1 : '0;
+  assign accept_move = u_core.u_hpc.accept ? 8'(u_core.u_hpc.i_count) : '0;
+  assign queue_move = u_core.u_hpc.move ? 8'(u_core.u_hpc.taken) : '0;
+  assign result_move = (u_core.result_valid && u_core.coded_ready) ? 8'(u_core.result_count) : '0;
+  assign take_move = !coded_take ? '0 : ((coded.kind == SEG_BINS) ? 8'(coded.count) : 8'd1);
+  assign byp_in_move = (byp_valid && byp_ready) ? 8'(byp_count) : '0;
+  assign byp_out_move = byp_take ? 8'(byp_taken_count) : '0;
+  assign moved = (feed_move != '0) || (load_move != '0) || (token_move != '0)
+      || (accept_move != '0) || (queue_move != '0) || (result_move != '0) || (take_move != '0)
+      || (byp_in_move != '0) || (byp_out_move != '0) || !started_r
+      || (u_core.u_hpc.init_r && !u_core.u_hpc.init_hold);
+
+  // entries past each edge, entry_r and bypass_r being the last
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      fed_r      <= '0;
+      loaded_r   <= '0;
+      accepted_r <= '0;
+      queued_r   <= '0;
+      resulted_r <= '0;
+      byp_fed_r  <= '0;
+    end else begin
+      fed_r      <= fed_r + feed_move;
+      loaded_r   <= loaded_r + load_move + token_move;
+      accepted_r <= accepted_r + accept_move + token_move;
+      queued_r   <= queued_r + queue_move + token_move;
+      resulted_r <= resulted_r + result_move + token_move;
+      byp_fed_r  <= byp_fed_r + byp_in_move;
+    end
+  end
+
+  assign rank = fed_r + loaded_r + accepted_r + queued_r + resulted_r + 8'(entry_r) + byp_fed_r
+      + 8'(bypass_r) + 8'(!u_core.u_hpc.init_r) + 8'(started_r);
+
+  // what the FIFOs hold
   always_comb begin
     coded_t                          held;
+    logic       [               7:0] size;
     logic       [REG_LANE_CNT_W-1:0] group_count;
     reg_entry_t [     REG_LANES-1:0] group;
     logic       [BYP_LANE_CNT_W-1:0] byp_count_held;
     logic       [     BYP_LANES-1:0] byp_bins_held;
-    rank = 8'd6 * 8'(entry_r) + 8'd2 * 8'(bypass_r) + 8'(!u_core.u_hpc.init_r) + 8'(started_r);
+    reg_content   = '0;
+    coded_content = '0;
+    byp_content   = '0;
     for (int slot = 0; slot < 2; slot++) begin
       if (slot < 32'(u_core.u_coded_fifo.count_r)) begin
-        held = u_core.u_coded_fifo.mem_r[(32'(u_core.u_coded_fifo.rd_ptr_r)+slot)%2];
-        rank = rank + 8'd5 * ((held.kind == SEG_BINS) ? 8'(held.count) : 8'd1);
+        held          = u_core.u_coded_fifo.mem_r[(32'(u_core.u_coded_fifo.rd_ptr_r)+slot)%2];
+        size          = (held.kind == SEG_BINS) ? 8'(held.count) : 8'd1;
+        coded_content = coded_content + size;
+        if (rst_n) `rank_count((size != '0) && (size <= 8'(REG_LANES)));
       end
       if (slot < 32'(u_core.u_reg_fifo.count_r)) begin
         {group_count, group} = u_core.u_reg_fifo.mem_r[(32'(u_core.u_reg_fifo.rd_ptr_r)+slot)%2];
-        rank = rank + 8'(group_count) - ((slot == 0) ? 8'(u_core.u_front.index_r) : 8'd0);
+        reg_content = reg_content + 8'(group_count)
+            - ((slot == 0) ? 8'(u_core.u_front.index_r) : 8'd0);
+        if (rst_n) `rank_count((group_count != '0) && (32'(group_count) <= REG_LANES));
+        if (rst_n && (slot == 0)) begin
+          `rank_count(REG_LANE_CNT_W'(u_core.u_front.index_r) < group_count);
+        end
       end
       if (slot < 32'(u_core.u_byp_fifo.count_r)) begin
         {byp_count_held, byp_bins_held} =
             u_core.u_byp_fifo.mem_r[(32'(u_core.u_byp_fifo.rd_ptr_r)+slot)%2];
-        rank = rank + 8'(byp_count_held);
+        byp_content = byp_content + 8'(byp_count_held);
+        if (rst_n) `rank_count((byp_count_held != '0) && (32'(byp_count_held) <= BYP_LANES));
       end
-    end
-    if (u_core.u_hpc.out_valid_r) begin
-      rank = rank + 8'd4 * 8'(u_core.u_hpc.out_count_r);
-    end
-    rank = rank + 8'd3 * 8'(u_core.u_hpc.fill_r);
-    if (u_core.u_front.bin_valid_r) begin
-      rank = rank + 8'd2 * 8'(u_core.u_front.bin_count_r);
     end
   end
 
+  // the counts that the rank rests on
+  always_comb begin
+    if (rst_n) begin
+      `rank_count(fed_r == 8'(u_feed.sent_r));
+      `rank_count(byp_fed_r == 8'(u_feed.byp_sent_r));
+      `rank_count(
+          (loaded_r <= fed_r) && (accepted_r <= loaded_r) && (queued_r <= accepted_r)
+                  && (resulted_r <= queued_r) && (8'(entry_r) <= resulted_r)
+                  && (8'(bypass_r) <= byp_fed_r));
+      `rank_count(fed_r - loaded_r == reg_content);
+      `rank_count(
+          loaded_r - accepted_r == (u_core.u_front.bin_valid_r ?
+                                             8'(u_core.u_front.bin_count_r) : '0));
+      `rank_count(accepted_r - queued_r == 8'(u_core.u_hpc.fill_r));
+      `rank_count(
+          queued_r - resulted_r == (u_core.u_hpc.out_valid_r ? 8'(u_core.u_hpc.out_count_r) : '0));
+      `rank_count(resulted_r - 8'(entry_r) == coded_content);
+      `rank_count(byp_fed_r - 8'(bypass_r) == byp_content);
+      `rank_count(
+          !u_core.u_hpc.out_valid_r || ((u_core.u_hpc.out_count_r != '0)
+          && (32'(u_core.u_hpc.out_count_r) <= REG_LANES)));
+      `rank_count(
+          !u_core.u_front.bin_valid_r || ((u_core.u_front.bin_count_r != '0)
+          && (32'(u_core.u_front.bin_count_r) <= REG_LANES)));
+      `rank_count(32'(u_core.u_hpc.fill_r) <= 8);
+      `rank_count(8'(u_feed.sent_r) <= 8'(entry_total));
+      `rank_count(8'(u_feed.byp_sent_r) <= 8'(bypass_total));
+      `rank_count((32'(entry_total) >= 3) && (32'(entry_total) - 2 + 32'(bypass_total) <= BINS));
+      `rank_count(
+          !u_feed.holding_r || ((u_feed.held_r != '0) && (32'(u_feed.held_r) <= REG_LANES)
+          && (8'(u_feed.held_r) <= 8'(entry_total) - 8'(u_feed.sent_r))));
+      `rank_count(
+          !u_feed.byp_holding_r || ((u_feed.byp_held_r != '0)
+          && (32'(u_feed.byp_held_r) <= BYP_LANES)
+          && (8'(u_feed.byp_held_r) <= 8'(bypass_total) - 8'(u_feed.byp_sent_r))));
+      `rank_count(
+          started_r || ((u_feed.sent_r == '0) && (u_feed.byp_sent_r == '0)
+          && !u_feed.holding_r && !u_feed.byp_holding_r));
+      `rank_count(
+          32'(u_core.u_reg_fifo.count_r) <= 2 && 32'(u_core.u_byp_fifo.count_r) <= 2
+          && 32'(u_core.u_coded_fifo.count_r) <= 2);
+      `rank_count(
+          32'(u_core.u_reg_fifo.wr_ptr_r) == (32'(u_core.u_reg_fifo.rd_ptr_r)
+          + 32'(u_core.u_reg_fifo.count_r)) % 2);
+      `rank_count(
+          32'(u_core.u_byp_fifo.wr_ptr_r) == (32'(u_core.u_byp_fifo.rd_ptr_r)
+          + 32'(u_core.u_byp_fifo.count_r)) % 2);
+      `rank_count(
+          32'(u_core.u_coded_fifo.wr_ptr_r) == (32'(u_core.u_coded_fifo.rd_ptr_r)
+          + 32'(u_core.u_coded_fifo.count_r)) % 2);
+      `rank_count((u_core.u_reg_fifo.count_r != '0) || (u_core.u_front.index_r == '0));
+      `rank_count(!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
+    end
+  end
+
+`ifndef JOIN_RANK_COUNT
+  // something moves in every cycle without a stall until the slice is through
+  always_comb begin
+    if (rst_n && !done && !stall) begin
+      `rank_move(moved);
+    end
+    if (rst_n && u_core.u_hpc.start) begin
+      `rank_move(token_move != '0);
+    end
+  end
+
+`ifndef JOIN_RANK_MOVE
   always_ff @(posedge i_clk) begin
     rank_r <= rank;
     live_r <= rst_n && !done && !stall;
@@ -490,6 +637,8 @@ module fv_cabac_join_front
       end
     end
   end
+`endif
+`endif
 `endif
 
   always_comb begin
@@ -530,9 +679,11 @@ module fv_cabac_join_front
 `endif
 
       // everything taken within the deadline, and nothing left in front of the merge
+`ifndef JOIN_RANK
       if (closed_r) begin
         assert (entry_r == entry_total);
       end
+`endif
 `ifndef JOIN_SAFETY
       if (32'(cycle_r) >= DEADLINE) begin
         assert (closed_r && (bypass_r == bypass_total));
@@ -544,3 +695,6 @@ module fv_cabac_join_front
   end
 
 endmodule
+
+`undef rank_count
+`undef rank_move
