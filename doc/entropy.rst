@@ -693,7 +693,8 @@ while other work kept the machine's load average between 7 and 20 on its 8 cores
 ``cabac_pack_bit`` in a run of every coder job two at a time at a load average between 13 and 19.
 In such a run at a load average of 34, ``cabac_pack_bit`` took 767 s. ``cabac_std_stream``,
 ``cabac_stream_segment``, ``cabac_emit_stream`` and ``cabac_low_product`` were timed in one run
-of these four jobs, one at a time, at a load average between 16 and 20.
+of these four jobs, one at a time, at a load average between 16 and 20. ``cabac_join`` was
+timed with ``sby -j 3`` in place of ``dv/bin/run_formal`` at a load average between 17 and 19.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -800,16 +801,15 @@ Job                                     Property, engine and depth              
                                         has the value of the stream's bit. Induction of
                                         depth 1 in two tasks, smtbmc bitwuzla
 ``cabac/cabac_join``                    The glue of ``alr_cabac`` over stand-ins of     proved,
-                                        the proved stages: the FIFO, the path to the    134 s
-                                        merge, the path to the packer with one freely
-                                        chosen bit and the bit count, and the path
-                                        through the hold, see Coder miter. Induction
-                                        of depth 1, smtbmc bitwuzla, and a bounded
-                                        check of depth 44, abc bmc3
-``cabac/open/cabac_join``               Progress to the merge by induction of a rank    proved,
-                                        (smtbmc bitwuzla) and by a bounded check, and   674 s,
-                                        through the hold and the full hold by bounded   fails
-                                        checks, abc bmc3
+                                        the proved stages: the FIFO, the path to the    279 s
+                                        merge and progress to it within 93 cycles, the
+                                        path to the packer with one freely chosen bit
+                                        and the bit count, and the path through the
+                                        hold, see Coder miter. Induction of depth 1,
+                                        smtbmc bitwuzla, and a bounded check of depth
+                                        44, abc bmc3
+``cabac/open/cabac_join``               Progress to the merge within 34 cycles and      fails
+                                        through the hold by bounded checks, abc bmc3
 ======================================= =============================================== ==========
 
 The packer proof follows a single bit of the slice, so that no stream has to be stored. The

@@ -995,8 +995,8 @@ into the parts below, and the table gives the state of each.
      - proved, in ``make formal``
    * - c
      - The merge receives the whole slice within 93 cycles with up to 4 stall cycles
-     - ``open/cabac_join/front_rank``
-     - proved in one run outside ``make formal``, too slow for it
+     - ``cabac_join/front_count``, ``front_move``, ``front_rank``
+     - proved, in ``make formal``
    * - c
      - The same within 34 cycles
      - ``open/cabac_join/front_bound``
@@ -1011,11 +1011,11 @@ into the parts below, and the table gives the state of each.
      - ``open/cabac_join/hold_bound``
      - undecided
 
-The jobs under ``dv/formal/cabac/open`` are not part of ``make formal``: those that are not
-finished, and ``front_rank``, which is too slow for it. The four-bin coder is not proved
-against the one-bin coder, because the merge's handling of the slice tokens is not proved, the
-slice is shown to reach the packer within a bound in ``make formal`` but not to pass the merge or
-the hold.
+The jobs under ``dv/formal/cabac/open`` are not part of ``make formal``, because they are not
+finished. The four-bin coder is not proved against the one-bin coder, because the merge's
+handling of the slice tokens is not proved, and the slice is shown in ``make formal`` to reach
+the merge, and from the merge's stand-in the packer, within a bound, but not to pass the merge
+itself or the hold.
 
 The harnesses share ``fv_cabac_std_pkg``, which holds the low register, the outstanding count,
 PutBit, EncodeBypass and EncodeFlush of clause 9.3.4 of the standard, written from the standard,
@@ -1203,6 +1203,17 @@ that the data does not enter it.
        register and queue of the stand-in, bins held by the front, regular FIFO from the front's
        index on) is the entry of the slice at its place, and the bypass FIFO holds the next bypass
        bins.
+   * - ``front_count``
+     - ``fv_cabac_join_front`` with counts only. The harness counts the entries that have passed
+       each edge between stages, and the difference of two neighboring counts equals what the
+       stage between them holds.
+   * - ``front_move``
+     - The same harness, with the counts of ``front_count`` assumed. In every cycle without a
+       stall, until the slice is through, an entry or bypass bin passes an edge, the feed starts
+       or the initialization ends.
+   * - ``front_rank``
+     - The same harness, with the counts and the move assumed. The rank rises in every cycle
+       without a stall and stays within 86, so the merge has the whole slice by cycle 93.
    * - ``desc``
      - ``fv_cabac_join_desc`` follows one bit of the segments, chosen freely, to the packer. The
        descriptor FIFO, the emit stage, the five low stages and the merge's segment hold the bits
@@ -1221,7 +1232,11 @@ that the data does not enter it.
 The harnesses build ``alr_cabac`` with 8 contexts, input FIFOs of depth 2, a descriptor FIFO of
 depth 4 and a hold of 4 words, so that full FIFOs and a full hold are reached in few cycles. The
 whole job passed in 2 min 14 s of wall time and 2 min 59 s of process time with two solver
-processes (``sby -j 2``), at a load average of about 12 on the 8-core machine. Copies of the RTL
+processes (``sby -j 2``), at a load average of about 12 on the 8-core machine. With the three
+rank tasks added it passed in 4 min 39 s of wall time with three solver processes (``sby -j 3``)
+at a load average between 17 and 19, of which ``front_count``, ``front_move`` and ``front_rank``
+took 73 s, 69 s and 142 s of process time. ``make formal`` starts every task of the job at once,
+which was not run here. Copies of the RTL
 with the token rule without the range coder's idle flag, with the credit compare ``<=`` in place
 of ``<``, and with the hold's direct path taken while the RAM holds words each fail their task.
 
@@ -1232,18 +1247,77 @@ bit in the bytes, ``hold`` passes the items to the output in order, and the FIFO
 FIFO on the way. The bit of the stream and the bit count are compared at the packer, where the
 stream is still in bits. ``cabac_merge`` covers groups of bins only, so the merge's handling of
 the slice tokens is not proved, and no abort or I_PCM segment enters these slices. Progress is
-proved in ``make formal`` only from the merge to the packer.
+proved in ``make formal`` from the two channels to the merge and from the merge's stand-in to
+the packer, but not through the merge itself or the hold.
 
-``front_rank`` proves progress up to the merge by induction. Each entry of the slice counts the
+Progress up to the merge is proved by induction of a rank. Each entry of the slice counts the
 stage it has reached (1 in the regular FIFO, 2 in the front, 3 in the queue and 4 in the result
 register of the stand-in, 5 in the coded FIFO, 6 taken by the merge), each bypass bin counts 1 in
 its FIFO and 2 once taken, and the start of the feed and the end of the context initialization
 count 1 each. Every cycle without a stall raises this rank until the slice is through, and the
 rank is at most 86 for 12 bins, so with up to 4 stall cycles the merge has the whole slice by
-cycle 93. The induction of depth 1 with smtbmc bitwuzla, on the invariants of ``front``, passed
-once in 674 s of wall time and 616 s of process time at a load average of about 13, which is too
-long for ``make formal``. With smtbmc yices it did not finish in 9 minutes. ``front_bound``, the bounded check of the same deadline at 34 cycles
-(depth 36), reached step 14 in about 5 minutes and was stopped.
+cycle 93. "Through" counts entries and bypass bins only. That they are the slice's, in order and
+with their kinds, is the statement of ``front``.
+
+The harness does not form the rank from what the FIFOs and registers hold. It counts the entries
+that have passed each edge between two stages, a slice token that skips the front and stage 1
+and 2 passing their edges in the same cycle, and the rank is the sum of these counts and the two
+flags. Its rise then follows from the moves of one cycle by addition, without a weight times a
+stage count. The proof is split into three tasks of the same harness, each an induction of depth
+1 with smtbmc bitwuzla that leaves out the data invariants of ``front``:
+
+* ``front_count`` asserts that the difference of two neighboring counts equals what the stage
+  between them holds, that the counts do not fall along the path, and the bounds of the FIFOs,
+  the feed and the stand-in,
+* ``front_move`` assumes these and asserts that something moves in every cycle without a stall
+  until the slice is through, and that the initialization only starts as a token moves,
+* ``front_rank`` assumes both and asserts the rise of the rank, its bound and the deadline.
+
+Each assumption is proved by an earlier task on the same harness, design and input rules from
+the same reset, and no task assumes what a later one proves, so no reachable state is left out.
+The three tasks also drop the input assertions of the stand-ins (``JOIN_INPUTS_PROVED`` and, for
+``fv_cabac_join_hpc``, ``chformal -remove`` in the script), which ``front`` and ``desc`` prove.
+
+============================================================== =================== =============
+Form of the rank argument                                      Engine              Result
+============================================================== =================== =============
+One task on the invariants of ``front``, rank from the stage   smtbmc bitwuzla     passed once,
+contents times their weights                                                       674 s
+The same                                                       smtbmc yices        not finished
+                                                                                   in 9 min
+The invariants of ``front`` assumed, rank asserted             smtbmc bitwuzla     not finished
+                                                                                   in 14 min
+The same                                                       smtbmc yices        not finished
+                                                                                   in 5 min
+The same                                                       abc pdr             frame 21
+                                                                                   after 14 min,
+                                                                                   stopped
+Counts only, rank from FIFO sums, one task                     smtbmc bitwuzla,    not finished
+                                                               yices, abc pdr      in 5 to 8 min
+Counts, move and rank in three tasks, rank as a sum of weights smtbmc yices        counts 178 s,
+times stage counts                                                                 move 27 s,
+                                                                                   rank not
+                                                                                   finished in
+                                                                                   5 min
+Counts, move and rank in three tasks, rank as a sum of edge    smtbmc bitwuzla     passed, 33 s,
+counts (``front_count``, ``front_move``, ``front_rank``)                           30 s and 59 s
+The same                                                       smtbmc yices        counts 39 s,
+                                                                                   move 36 s,
+                                                                                   rank not
+                                                                                   finished in
+                                                                                   3 min
+============================================================== =================== =============
+
+The times are wall times of single tasks run three at a time beside other work, at a load
+average between 15 and 20 on the 8-core machine. The three tasks in their final form were also
+run once as a cover of the ``front_rank`` configuration with smtbmc yices, which reached the end
+of a 12-bin slice at step 10 under all the assumptions, so the assumptions are not vacuous. In a
+copy of ``alr_cabac_front`` in which the slice end token never leaves the regular FIFO,
+``front_count`` still passes, ``front_move`` fails its induction, and a bounded check of the
+move to depth 30 (smtbmc yices) fails at step 9.
+
+``front_bound``, the bounded check of the deadline at 34 cycles (depth 36, abc bmc3), reached
+step 14 in about 5 minutes and was stopped. It was not run again, so the tighter bound is open.
 
 ``hold_full`` found a hang of the hold in 20 cycles with ``HOLD_WORDS`` 4 and up to 24 stalls
 of the output. Its pointers then had the width of the RAM address, so a RAM whose words were all
@@ -1273,7 +1347,9 @@ Simulation of the same properties
 The ``cabac_miter`` testbench runs the parts as concurrent assertions. Beside the miter against
 the one-bin coder, it drives ``fv_cabac_join`` with the same slices, on the design's own context
 initialization (the contexts are taken as the first group reads them), with ``a_join_bit``,
-``a_join_slice``, ``a_join_deadline`` and ``a_join_commit``. It also drives
+``a_join_slice``, ``a_join_deadline`` and ``a_join_commit``. Both harnesses take the slice, its
+entries and bypass stream, the feed, the four-bin coder and the watch of its output from one
+module, ``fv_cabac_slice_core``. It also drives
 ``fv_cabac_emit_std`` with random segments of up to 12 bins, one slice after another from a
 generator of its own, with ``a_emit_std_bit``, ``a_emit_std_place``, ``a_emit_std_run`` (the head
 and run of 1s against the outstanding count) and ``a_emit_std_count``, and

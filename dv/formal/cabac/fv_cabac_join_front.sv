@@ -1,6 +1,7 @@
 // Front of the join: alr_cabac from its two channels to the inputs of the merge, with stand-ins
 // for stages 1 and 2 and the merge. The merge must be offered the regular bins and slice tokens
 // of the slice in order, with their tags, and the bypass bins in order.
+
 // The rank argument is proved in three tasks: the counts, then the move in every cycle without a
 // stall taking the counts as proved, then the rank taking both as proved.
 `ifdef JOIN_RANK_COUNT
