@@ -1000,7 +1000,7 @@ into the parts below, and the table gives the state of each.
    * - c
      - The same within 34 cycles
      - ``open/cabac_join/front_bound``
-     - undecided
+     - undecided (abc bmc3 and abc pdr)
    * - c
      - The hold reads a word whenever all its words are in use and committed and its output
        FIFO has room, up to 24 stall cycles of the output
@@ -1317,7 +1317,9 @@ copy of ``alr_cabac_front`` in which the slice end token never leaves the regula
 move to depth 30 (smtbmc yices) fails at step 9.
 
 ``front_bound``, the bounded check of the deadline at 34 cycles (depth 36, abc bmc3), reached
-step 14 in about 5 minutes and was stopped. It was not run again, so the tighter bound is open.
+step 14 in about 5 minutes and was stopped. The same deadline as a proof with abc pdr had not
+been decided after 15 minutes, with frame 28 reached, at a load average of about 17. The bound
+of 34 cycles is therefore open, and the proved bound is 93.
 
 ``hold_full`` found a hang of the hold in 20 cycles with ``HOLD_WORDS`` 4 and up to 24 stalls
 of the output. Its pointers then had the width of the RAM address, so a RAM whose words were all
