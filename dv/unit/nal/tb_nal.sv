@@ -616,6 +616,12 @@ module tb_nal;
   // items from the coder, with random gaps
   task automatic send_item(out_item_t item);
     while (!no_gap && $urandom_range(99) < stall_percent) @(negedge clk);
+
+    // an abort or reset can end while the gap runs, and the coder it stands for is flushed too
+    if (stop_driving) begin
+      item_taken = 1'b0;
+      return;
+    end
     no_gap    = 1'b0;
     out_item  = item;
     out_valid = 1'b1;
