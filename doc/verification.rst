@@ -1503,8 +1503,14 @@ when the RTL moves. Lines are excluded for these reasons:
   are not measured, and whether a test reaches them is not known from coverage.
 * Case defaults that the state encoding rules out, and branches that the availability rules
   rule out, each with the argument in its entry.
-* Simulation-only counters that feed an assertion, whose saturating arm can be reached only
-  after the assertion has failed (``alr_fetch``, R-channel wait).
+* The arm of ``alr_cabac_emit`` for a carry with no zero among the new bits of a segment. The
+  wide low after a segment of shift s stays below (low + range) x 2^s, at most 1,533 x 2^s,
+  while a carry followed by s ones needs at least 2^(11+s) - 2^10. A segment without a shift
+  adds nothing to low, so it cannot carry.
+* Simulation-only code that feeds an assertion and can act only after the assertion has failed:
+  the saturating arms of the R-channel wait in ``alr_fetch`` and of the start wait in
+  ``alr_fd_sched``, and the tie check behind ``a_lowest_cost``, which never fires because
+  ``best_index_r`` moves only to a strictly lower cost.
 
 The bins of ``cg_fd_commit`` that are listed follow from the run rule of probability-based
 reconstruction. A later candidate is run only when it is cheaper than every candidate before
@@ -1574,24 +1580,18 @@ from ``get_coverage()``.
 Figures
 ~~~~~~~
 
-The figures below come from ``make coverage`` (``dv/bin/coverage``), run in selections with
-``TESTS`` and merged by the script. Every variant of the unit tests that compile RTL ran under
-coverage, and so did these top-level variants: ``top.basic``, ``top.narrow``, ``top.errors``,
-``top.loop``, ``top.entropy``, ``top.slow``, ``top.rate``, ``top.perf``, ``top.coder``,
-``top.qp``, ``top.rate_accuracy``, ``top.cap``, ``top.mblimit``, ``top.mblimit_events`` and
-``top.mblimit_cap``.
+The figures below were measured on 2026-12-21 by ``make coverage JOBS=3`` on the RTL and
+testbenches of this revision. A second run, ``TESTS='^top\.stop_points$' make coverage``,
+added the database of ``top.stop_points``, which was written after the first run had started,
+and the script merged it with the 53 databases of the first run. Every variant of the unit
+tests that compile RTL ran, and so did every top-level variant except ``top.targets``. That
+variant ends with an error exit before Verilator writes its database (see
+``dv/known_failures.txt``). It runs the same frames as ``top.perf``, and the script prints it
+as not measured.
 
-These top-level variants have not run under coverage:
-
-* ``top.width_3840`` and ``top.outstanding_5``, because their builds of ``tb_top`` were not
-  made under coverage.
-* ``top.targets``, which ends with an error exit before Verilator writes its database. It runs
-  the same frames as ``top.perf``, and the script prints it as not measured.
-
-A line, branch or bin that only these variants reach counts as unhit. ``rtl/pkg`` and
-``rtl/top`` hold no procedural code, so they have no lines of their own. The bins column
-counts the bins of the unit's cover groups that a test hit, out of all its bins, and among
-those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
+``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
+bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,
+and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
 
 .. list-table::
    :header-rows: 1
@@ -1602,8 +1602,8 @@ those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
      - Branches hit
      - Bins hit (listed)
    * - ``cabac``
-     - 1,241 of 1,246 (99.6%)
-     - 356 of 362 (98.3%)
+     - 1,230 of 1,231 (99.9%)
+     - 357 of 359 (99.4%)
      - 20 of 20 (0 listed)
    * - ``cd``
      - 676 of 676 (100.0%)
@@ -1618,8 +1618,8 @@ those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
      - 18 of 18 (100.0%)
      - no group
    * - ``fd``
-     - 807 of 809 (99.8%)
-     - 301 of 303 (99.3%)
+     - 814 of 814 (100.0%)
+     - 303 of 303 (100.0%)
      - 48 of 66 (18 listed)
    * - ``fetch``
      - 291 of 291 (100.0%)
@@ -1638,8 +1638,8 @@ those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
      - 106 of 108 (98.1%)
      - 14 of 14 (0 listed)
    * - ``rec``
-     - 603 of 603 (100.0%)
-     - 205 of 205 (100.0%)
+     - 611 of 611 (100.0%)
+     - 211 of 211 (100.0%)
      - no group
    * - ``regs``
      - 359 of 359 (100.0%)
@@ -1652,11 +1652,11 @@ those not hit the bins that ``dv/coverage/exclusions.txt`` lists with a reason.
    * - ``top``
      - none
      - none
-     - 56 of 62 (6 listed)
+     - 55 of 62 (7 listed)
    * - All of ``rtl/``
-     - 6,663 of 6,673 (99.9%)
-     - 2,269 of 2,285 (99.3%)
-     - 168 of 192
+     - 6,667 of 6,671 (99.9%)
+     - 2,278 of 2,288 (99.6%)
+     - 167 of 192
 
 Every unit is above the 90% target for lines and for branches.
 
@@ -1674,33 +1674,17 @@ figures.
      - Lines
      - Case and reason
    * - ``cabac``
-     - ``alr_cabac_emit.sv`` 164 and 168 to 172
-     - A carry into a segment whose new bits hold no zero. It is reachable. The unit test's
-       reference coder chooses bins and not the bounds of the four-bin groups, so it cannot aim
-       at it, and no directed case has been written.
+     - ``alr_cabac_emit.sv`` 191
+     - Saturation of the bin count of a slice at 2^32 - 1, which no simulation can reach in its
+       run time.
    * - ``cabac``
-     - ``alr_cabac_emit.sv`` 196
-     - More than 2^32 - 8 bits held back. A slice of a 7680x4320 frame holds at most about
-       4.1 x 10^8 bits under the limit of 3,200 bits per macroblock, so this is not reachable
-       within one frame.
-   * - ``cabac``
-     - ``alr_cabac_emit.sv`` 207
-     - A slice of 2^32 bins or more, which no simulation can reach in its run time.
-   * - ``cabac``
-     - ``alr_cabac_emit.sv`` 449
+     - ``alr_cabac_emit.sv`` 435
      - A macroblock of 65,536 bits or more. An attempt is withdrawn once it passes 3,200 bits.
    * - ``chroma``
      - ``alr_chroma_out.sv`` 82 and 85 to 87
      - Row writes that go on in ``WRITE_ROWS`` after the last coefficient word. In every test
        the reconstruction of both planes is complete before the last word is written. Whether
        the pipeline of ``alr_chroma`` allows a later reconstruction has not been worked out.
-   * - ``fd``
-     - ``alr_fd_sched.sv`` 596 and 625 to 627
-     - Simulation-only code behind the assertions of the scheduler: the wait counter of the
-       oldest ready block while the port is busy or the counter is saturated, and a decided
-       candidate that is not the earliest of equal costs, which would fail the commit assertion.
-       They are not excluded, because ``alr_fd_sched`` is being changed and the entries would
-       point at other lines.
    * - ``nal``
      - ``alr_nal.sv`` 186, ``alr_nal_hdr.sv`` 265
      - The end state and a raw header field, each while the escape stage is not ready. Both
@@ -1716,68 +1700,63 @@ Cover bins
 ~~~~~~~~~~
 
 Every bin of the groups above that no test hits is printed by the script, and the script fails
-unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. Bins that no case
-can reach are listed there as unreachable. The bins below are reachable and not hit in the
-runs of `Figures`_, and are listed in the same file under their own heading.
+unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 18 bins of
+``cg_fd_commit`` listed there cannot be hit (see `Exclusions`_). In ``cg_top_stop``, idle
+``alr_fetch`` at the start of an abort cannot be hit either, because an abort is sampled in the
+first cycle of the flush and the ``o_busy`` of every part of ``alr_fetch`` holds ``i_flush``.
 
-* ``cg_top_stop``, ``alr_rc`` busy at the start of an abort or a reset, and ``alr_nbr`` busy at
-  the start of an abort. Both units are clocked only in the cycles in which they move data
-  (a descriptor, a count or a row step in ``alr_rc``, a line read or write in ``alr_nbr``), and
-  no abort or reset of the variants run under coverage starts in one of them.
-* ``cg_top_stop``, ``alr_fetch`` and ``alr_nal`` idle at the start of an abort. Every abort of
-  the variants run under coverage comes while ``alr_fetch`` still has rows to read or a burst
-  in flight, and while ``alr_nal`` writes bytes or waits for ring space. An abort after the
-  last read of a frame, or before its first byte, would hit them.
+The other unhit bins of ``cg_top_stop`` are reachable and are listed under their own heading in
+the same file:
 
-Directed cases in the unit tests hit the bins that were missing before:
+* ``alr_rc`` busy at the start of an abort or a reset. ``alr_rc`` is clocked only in the
+  cycles in which it moves a descriptor, a count or a row step.
+* ``alr_nbr`` busy at the start of an abort or a reset. ``alr_nbr`` is clocked only in the
+  cycles of its own line reads and writes.
 
-* ``cabac`` (the reference coder, slice 5): two outstanding runs of 300 bits, one ended by a
-  carry and one without, for ``cg_cabac_carry`` runs of 256 or more. Slice 4 has QP 63, which
-  the context initialization clamps to 51 (``alr_cabac_hpc_ctx``).
-* ``nal``: a one-macroblock frame whose bin count is 48 above the padding threshold, so that
-  exactly one ``cabac_zero_word`` follows, for ``cg_nal_padding.cp_words.one``.
-* ``rc``: four frames capped so that the first possible macroblock (16 after the first) is
-  reduced, 20 and 12 macroblocks wide, with fixed QP and with target bits, for the first and
-  second rows of ``cg_rc_cap``. The expected reduction comes from the bound of the encoding
-  rules in ``cap_dpi.c``.
+No abort or reset of the variants run starts in one of these cycles. ``top.stop_points``
+places 12 aborts and 7 resets at fixed cycles after the push of a 64x64 frame, from 20 to
+11,000 cycles, and it hits none of them either. Idle ``alr_nal`` at the start of an abort was
+listed before and is now hit.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
-the same tag and block. In ``loop.schedule`` it counted one commit of rank 1 after a single
-run, which the run rule does not allow, while the run monitor of that test reported no run out of
-order. The cause has not been looked into.
+the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
+run, which the run rule does not allow, while the run monitor of that test reports no run out
+of order. The cause has not been looked into.
 
 Run time
 ~~~~~~~~
 
-Measured on this machine with ``JOBS=2`` while other builds and layouts shared its eight cores
-(a load of 15 to 25):
+``make coverage JOBS=3`` took 1 h 42 min of wall time (6,137 s) on 2026-12-21, started under
+``nice -n 5`` while other builds, syntheses and layouts shared the eight cores (a load of 15
+to 21). ``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the
+variants ran one after another. The variants of the unit tests that compile RTL took 998 s
+together, builds included, because their builds came from the compiler cache. The top-level
+variants took 5,058 s, almost all of it in the five builds of ``tb_top``:
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Run
-     - Wall time
-   * - Every variant of the unit tests that compile RTL, one after another, builds included
-     - about 36 minutes, the loop test (``loop.default``) longest at 239 s
-   * - The build of ``tb_top`` for MAX_WIDTH 7680 and READ_OUTSTANDING 4
-     - about 20 minutes
-   * - ``top.errors`` and ``top.coder`` on that build
-     - 13 s and 31 s
-   * - The build of ``tb_top`` for MAX_WIDTH 7680 and READ_OUTSTANDING 8, with ``top.basic``
-     - 1,092 s, of which the run took about 20 s
-   * - The other twelve variants on that build, ``top.targets`` included
-     - from 6 s (``top.loop``, ``top.entropy``) to 81 s (``top.perf``) each
-   * - ``top.narrow``, with the build of ``tb_top`` for MAX_WIDTH 1920 and READ_OUTSTANDING 2
-     - 1,037 s, of which the run took about 60 s
+   * - Build of ``tb_top`` (MAX_WIDTH, READ_OUTSTANDING) and its first variant
+     - Wall time, run included
+   * - 7680 and 8, ``top.basic``
+     - 936 s
+   * - 1920 and 2, ``top.narrow``
+     - 1,018 s
+   * - 7680 and 4, ``top.errors``
+     - 1,032 s
+   * - 3840 and 3, ``top.width_3840``
+     - 661 s
+   * - 5760 and 5, ``top.outstanding_5``
+     - 1,083 s
 
-A complete ``make coverage`` needs five builds of ``tb_top`` (MAX_WIDTH and READ_OUTSTANDING of
-7680 and 8, 7680 and 4, 1920 and 2, 3840 and 3, 5760 and 5) and runs all 18 top-level variants.
-From the runs above it takes about two and a half hours on this machine at this load. It has
-not been run in one piece, and its total has not been measured.
+The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 s
+(``top.perf``) each. The second run, of ``top.stop_points`` alone, took 18 s, because Verilator
+found the build for 7680 and 4 up to date.
 
-``make coverage`` cannot run inside ``.ci/run``, which takes about 30 minutes and must stay
-under 45. It runs outside CI, like ``make pnr``.
+``make coverage`` cannot run inside ``.ci/run``. CI takes about 31 minutes without it and must
+stay under 45, and the five coverage builds of ``tb_top`` alone take more than the 14 minutes
+left, even side by side. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
