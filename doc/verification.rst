@@ -1581,9 +1581,9 @@ Figures
 ~~~~~~~
 
 The figures below were measured on 2026-12-21 by ``make coverage JOBS=3`` on the RTL and
-testbenches of this revision. A second run, ``TESTS='^top\.stop_points$' make coverage``,
-added the database of ``top.stop_points``, which was written after the first run had started,
-and the script merged it with the 53 databases of the first run. Every variant of the unit
+testbenches of this revision. ``top.stop_points`` was written after that run had started. A
+later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script
+merged it with the 53 databases of the first run. Every variant of the unit
 tests that compile RTL ran, and so did every top-level variant except ``top.targets``. That
 variant ends with an error exit before Verilator writes its database (see
 ``dv/known_failures.txt``). It runs the same frames as ``top.perf``, and the script prints it
@@ -1652,11 +1652,11 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
    * - ``top``
      - none
      - none
-     - 55 of 62 (7 listed)
+     - 58 of 62 (4 listed)
    * - All of ``rtl/``
      - 6,667 of 6,671 (99.9%)
      - 2,278 of 2,288 (99.6%)
-     - 167 of 192
+     - 170 of 192
 
 Every unit is above the 90% target for lines and for branches.
 
@@ -1705,18 +1705,16 @@ unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 
 ``alr_fetch`` at the start of an abort cannot be hit either, because an abort is sampled in the
 first cycle of the flush and the ``o_busy`` of every part of ``alr_fetch`` holds ``i_flush``.
 
-The other unhit bins of ``cg_top_stop`` are reachable and are listed under their own heading in
-the same file:
+The other three unhit bins of ``cg_top_stop`` are reachable and are listed under their own
+heading in the same file. They are ``alr_nbr`` busy at the start of an abort or a reset.
+``alr_nbr`` is clocked only in the cycles of its own line reads and writes, and none of the
+aborts and resets of the variants run meets one of them.
 
-* ``alr_rc`` busy at the start of an abort or a reset. ``alr_rc`` is clocked only in the
-  cycles in which it moves a descriptor, a count or a row step.
-* ``alr_nbr`` busy at the start of an abort or a reset. ``alr_nbr`` is clocked only in the
-  cycles of its own line reads and writes.
-
-No abort or reset of the variants run starts in one of these cycles. ``top.stop_points``
-places 12 aborts and 7 resets at fixed cycles after the push of a 64x64 frame, from 20 to
-11,000 cycles, and it hits none of them either. Idle ``alr_nal`` at the start of an abort was
-listed before and is now hit.
+``top.stop_points`` places 54 aborts and 28 resets at fixed cycles after the push of a 64x64
+frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while macroblocks
+pass through the units. It hits ``alr_rc`` busy at the start of an abort and of a reset, which
+no other variant hits, but never ``alr_nbr`` busy. Idle ``alr_nal`` at the start of an abort,
+listed before, is hit by the variants added since.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
@@ -1751,7 +1749,7 @@ variants took 5,058 s, almost all of it in the five builds of ``tb_top``:
      - 1,083 s
 
 The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 s
-(``top.perf``) each. The second run, of ``top.stop_points`` alone, took 18 s, because Verilator
+(``top.perf``) each. The later run of ``top.stop_points`` alone took 51 s, because Verilator
 found the build for 7680 and 4 up to date.
 
 ``make coverage`` cannot run inside ``.ci/run``. CI takes about 31 minutes without it and must
