@@ -1728,8 +1728,8 @@ Run time
 ``nice -n 5`` while other builds, syntheses and layouts shared the eight cores (a load of 15
 to 21). ``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the
 variants ran one after another. The variants of the unit tests that compile RTL took 998 s
-together, builds included, because their builds came from the compiler cache. The top-level
-variants took 5,058 s, almost all of it in the five builds of ``tb_top``:
+together, builds included. The top-level variants took 5,058 s, almost all of it in the five
+builds of ``tb_top``:
 
 .. list-table::
    :header-rows: 1
@@ -1753,8 +1753,8 @@ The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 
 found the build for 7680 and 4 up to date.
 
 ``make coverage`` cannot run inside ``.ci/run``. CI takes about 31 minutes without it and must
-stay under 45, and the five coverage builds of ``tb_top`` alone take more than the 14 minutes
-left, even side by side. It runs outside CI, like ``make pnr``.
+stay under 45. The longest coverage build of ``tb_top`` took 18 minutes and the unit variants
+17 minutes, each more than the 14 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
