@@ -310,6 +310,7 @@ Variant                MAX_WIDTH READ_OUTSTANDING Cases
 ``top.write_order``    7680      4                write_order, with a ring that takes a write
                                                   address only once the first beat of its burst is
                                                   presented (``+aw_after_w``)
+``top.stop_points``    7680      4                stop_points
 ====================== ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -424,6 +425,9 @@ write_hold      Frames, an abort and a write error while write responses are hel
                 first cycle after it, each followed by a frame that must encode correctly
 write_order     Frames, and an abort, with a ring that takes a write address only once the first
                 beat of its burst is presented
+stop_points     54 aborts and 28 resets of 64x64 frames, each a fixed number of cycles (20 to
+                11,000) after the push, most of them while macroblocks pass through the units, and
+                each followed by a frame that must encode correctly
 =============== ======================================================================================
 
 On uniform noise one conversion spreads to the rest of its slice. The contexts after an I_PCM
