@@ -93,7 +93,7 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
-| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, several hours) |
+| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 1 h 42 min at `JOBS=3`) |
 | `make synth SYN_UNIT=<unit>` | synthesis of one block on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make gls` | the synthesized netlists of eight units in Icarus from X through reset, against their unit tests (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
@@ -133,7 +133,7 @@ is reported without failing the run.
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 | Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
-| Line and branch coverage per unit, over every unit variant and 15 of the 18 top-level variants | at least 90% each | lowest 99.6% lines (`alr_cabac`, `alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 168 of 192 cover bins hit, the other 24 listed with their reasons | `make coverage` (runs of its script, see `doc/verification.rst`) |
+| Line and branch coverage per unit, over every unit variant and 21 of the 22 top-level variants | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 170 of 192 cover bins hit, the other 22 listed with their reasons | `make coverage` (run of 2026-12-21, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
 QP 12, 22, 27, 37 and 51.
@@ -294,14 +294,17 @@ its reason.
   68 such cycles through comparator pessimism on the SAD of an unavailable plane mode.
   `alr_se`, `alr_rec`, `alr_fd` and `alr_top` were not simulated at gate level, so the
   top-level gate-level test of the requirements is not done.
-- `make coverage` runs outside CI, because it takes several hours. Its figures were taken
-  before the latest changes of `alr_rec` (stage-1 row registers) and of the bit count in
-  `alr_cabac_emit`, and have not been taken again. `top.width_3840` and `top.outstanding_5`
-  were not built under coverage, and `top.targets` ends with an error exit before its database
-  is written. The unhit bins and the reachable holes (lines of `alr_cabac_emit`,
-  `alr_fd_sched`, `alr_chroma_out`, `alr_nal` and `alr_rc`) are listed in
-  `doc/verification.rst`. Verilator 5.052 never counts a case item or an `if` arm whose only
-  statement is `return`, and such lines are excluded as not measured.
+- `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (CI leaves about 14
+  minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
+  `alr_nal_axi` and `alr_fetch_axi` that cut their input paths to `o_busy`. `top.targets` ends
+  with an error exit before its database is written. The reachable holes (`alr_chroma_out`
+  lines 82 and 85 to 87, whose reachability has not been worked out, and `alr_nal` line 186 and
+  `alr_nal_hdr` line 265, reachable under ring back-pressure but hit by neither `nal` variant)
+  and the unhit bins are listed in `doc/verification.rst`. `alr_nbr` busy at the start of an
+  abort or reset is reachable but not hit, even by the 82 events of `top.stop_points`. Verilator
+  5.052 never counts a case item or an `if` arm whose only statement is `return`, and such lines
+  are excluded as not measured. The exclusion of the `alr_cabac_emit` arm for a carry with no
+  zero among the new bits rests on an arithmetic argument, not a proof.
 - Mutant row 46 survives `cabac.stall` and is waived in `dv/mutants/waivers.txt`. Its extra
   loop passes read lanes that do not exist, which the language reads as X, and an `if` on X
   takes its else branch, so no simulation can catch it. No equivalence proof holds, because a
