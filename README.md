@@ -133,7 +133,7 @@ is reported without failing the run.
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 | Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
-| Line and branch coverage per unit, over every unit variant and 21 of the 22 top-level variants | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 170 of 192 cover bins hit, the other 22 listed with their reasons | `make coverage` (run of 2026-12-21, see `doc/verification.rst`) |
+| Line and branch coverage per unit, over every unit variant but `cabac.hold_full` and 21 of the 23 top-level variants (`top.targets` writes no database, `top.write_stall` and `cabac.hold_full` came after the run) | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 170 of 192 cover bins hit, the other 22 listed with their reasons | `make coverage` (run of 2026-12-21, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
 QP 12, 22, 27, 37 and 51.
