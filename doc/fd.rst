@@ -175,19 +175,23 @@ S+10+i      Restart on candidate i offered to ``alr_rec``
 =========== =====================================================================================
 
 Runs go to ``alr_rec`` with the candidate's rank in ``cand``. Candidate 0 is sent unless a
-cheaper candidate replaces it while it waits for the port (see below). A cost
-replaces the slot's best only when it is strictly lower, so a tie keeps the earlier candidate,
-and a later candidate that replaces the best is sent as a restart in the cycle of its cost.
-The runs of a block therefore arrive in increasing rank, each cheaper than every candidate
-before it. A run that cannot be loaded at once waits in the slot and is sent later from the
-stored prediction. If a cheaper candidate arrives before it leaves, it is replaced and never
-sent, because its result could never commit. Every block therefore sends its winner, and the
-first run of a block is candidate 0 or a candidate cheaper than candidate 0. With the last cost the block is decided: its mode goes to the record, and a decision (``REC_COMMIT``) naming the best
-rank is sent once the run of that rank has been loaded. When the last cost restarts nothing
-and the port is free, the decision is loaded in the cycle of that cost. The decision always
-names the last run sent for the block, and ``alr_rec`` commits only that run's result. A
-superseded result never leaves ``alr_rec``, and ``alr_fd`` reads a block only after its
-commit report.
+cheaper candidate replaces it while it waits for the port (see below). A cost replaces the
+slot's best only when it is strictly lower, so a tie keeps the earlier candidate, and a later
+candidate that replaces the best is sent as a restart in the cycle of its cost. The runs of a
+block therefore arrive in increasing rank, each cheaper than every candidate before it. A run
+that cannot be loaded at once waits in the slot and is sent later from the stored prediction.
+If a cheaper candidate arrives before it leaves, it is replaced and never sent, because its
+result could never commit. Every block therefore sends its winner, and the first run of a block
+is candidate 0 or a candidate cheaper than candidate 0. A block can thus commit a later
+candidate after a single run. This happens when ``alr_rec`` holds its input for an Intra 16x16
+macroblock (see Reconstruction, Intra 16x16) while the next blocks are set up: the transfer
+register keeps the older block's run, and the newer block's candidate 0 is still waiting when
+the cost of a cheaper candidate arrives. With the last cost the block is decided: its mode goes
+to the record, and a decision (``REC_COMMIT``) naming the best rank is sent once the run of
+that rank has been loaded. When the last cost restarts nothing and the port is free, the
+decision is loaded in the cycle of that cost. The decision always names the last run sent for
+the block, and ``alr_rec`` commits only that run's result. A superseded result never leaves
+``alr_rec``, and ``alr_fd`` reads a block only after its commit report.
 
 Transfers
 ~~~~~~~~~
@@ -691,11 +695,17 @@ port and random slot release, random initial state, a flush and a reset. Each of
 aborts waits until the run of a later candidate has been loaded, so it falls while that run
 is in ``alr_rec``, and the frames after it must still match the model.
 
-The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every
-setup with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to
-write its last coefficient word within 400 cycles of opening when nothing stalls (128 at most
-in the last run), ``a_loop_mb_bound`` requires every macroblock that the scheduler opens to have
-all four commit reports within the 770 cycles of the completion bound when nothing stalls (124
-at most in the default variant and 171 in ``schedule``), and ``a_decided_in_time`` requires that ``alr_rec`` never holds an undecided
-block in its output stage. The last run checked 527 macroblocks with their reconstruction
-and 3,603 candidate costs without a mismatch.
+The testbench adds its own concurrent checks: ``a_loop_read_after_commit`` compares every setup
+with the commit reports it has seen, ``a_loop_progress`` requires every macroblock to write its
+last coefficient word within 400 cycles of opening when nothing stalls (128 at most in the last
+run), ``a_loop_mb_bound`` requires every macroblock that the scheduler opens to have all four
+commit reports within the 770 cycles of the completion bound when nothing stalls (124 at most
+in the default variant and 171 in ``schedule``), and ``a_decided_in_time`` requires that
+``alr_rec`` never holds an undecided block in its output stage. The test also prints every
+block committed without a run of candidate 0, with its costs and runs. In ``schedule`` there
+are two, block 0 of macroblock 1 of ``smptebars_96x32_q22_w3_interlace`` in the timing pass and
+in the stream, with costs 12, 3 and 12. Candidate 0 was predicted while ``alr_rec`` held its
+input for the Intra 16x16 macroblock that ends the frame chained before it, the older block's
+restart took the port when it came free, and candidate 1 replaced candidate 0 in the next
+cycle. The last run checked 527 macroblocks with their reconstruction and 3,603 candidate costs
+without a mismatch.

@@ -188,6 +188,7 @@ module tb_loop;
   int                              block_max;
   int                              wins              [            4];
   int                              restarts;
+  int                              first_dropped;
   int                              type_changes;
   int                              abort_restarts;
   bit                              restart_seen;
@@ -824,6 +825,17 @@ module tb_loop;
                              rank
                              ));
             end
+
+            // candidate 0 waited for the port until a cheaper candidate replaced it
+            if (runs_seen.exists(key) && !runs_seen[key][0]) begin
+              if (first_dropped < 8) begin
+                $display(
+                    "%0d: %s: costs %s, runs %b, rank %0d committed without a run of candidate 0",
+                    cycle, block_name(index, int'(done.blk)), cost_text(index, int'(done.blk)),
+                    runs_seen[key], rank);
+              end
+              first_dropped++;
+            end
           end
           if (!stalls && !mbs[index].i16 && !mbs[index].reduced) begin
             longint latency;
@@ -1033,6 +1045,7 @@ module tb_loop;
     errors          = 0;
     wins            = '{default: 0};
     restarts        = 0;
+    first_dropped   = 0;
     abort_restarts  = 0;
     cycle           = 0;
     last_progress   = 0;
@@ -1143,6 +1156,7 @@ module tb_loop;
     end
     $display("blocks won by candidate 1 to 4: %0d %0d %0d %0d, runs of later candidates %0d",
              wins[0], wins[1], wins[2], wins[3], restarts);
+    $display("blocks committed without a run of candidate 0: %0d", first_dropped);
     $display("reduced macroblocks checked %0d", reduced_total);
     $display("macroblock reconstructions checked %0d", recon_checked);
     if (recon_checked != infos_total) begin
