@@ -1778,10 +1778,13 @@ when the RTL moves. Lines are excluded for these reasons:
   ``alr_fd_sched``, and the tie check behind ``a_lowest_cost``, which never fires because
   ``best_index_r`` moves only to a strictly lower cost.
 
-The bins of ``cg_fd_commit`` that are listed follow from the run rule of probability-based
-reconstruction. A later candidate is run only when it is cheaper than every candidate before
-it, and the winner is the last candidate run. Rank 0 therefore wins after exactly one run, and
-rank r above 0 after at least two and at most r + 1 runs.
+The bins of ``cg_fd_commit`` that are listed as unreachable follow from the run rule of
+probability-based reconstruction. Runs of a block are sent in increasing rank, a later
+candidate is run only when it is cheaper than every candidate before it, and the winner is the
+last candidate run. Rank 0 therefore wins after exactly one run, and rank r above 0 after one
+to r + 1 runs. A single run of a later winner is allowed, because candidate 0 is dropped when a
+cheaper candidate replaces it while it still waits for the port (see Fine decision, Block
+slots).
 
 An entry can name the kind of branch it removes (``[if]``, ``[else]``, ``[case]``), so that the
 other arm on the same line stays in the figures.
@@ -1966,10 +1969,11 @@ Cover bins
 ~~~~~~~~~~
 
 Every bin of the groups above that no test hits is printed by the script, and the script fails
-unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 18 bins of
-``cg_fd_commit`` listed there cannot be hit (see `Exclusions`_). In ``cg_top_stop``, idle
-``alr_fetch`` at the start of an abort cannot be hit either, because an abort is sampled in the
-first cycle of the flush and the ``o_busy`` of every part of ``alr_fetch`` holds ``i_flush``.
+unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 16 bins of
+``cg_fd_commit`` listed there as unreachable cannot be hit (see `Exclusions`_). In
+``cg_top_stop``, idle ``alr_fetch`` at the start of an abort cannot be hit either, because an
+abort is sampled in the first cycle of the flush and the ``o_busy`` of every part of
+``alr_fetch`` holds ``i_flush``.
 
 The other three unhit bins of ``cg_top_stop`` are reachable and are listed under their own
 heading in the same file. They are ``alr_nbr`` busy at the start of an abort or a reset.
@@ -1984,8 +1988,15 @@ listed before, is hit by the variants added since.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
-run, which the run rule does not allow, while the run monitor of that test reports no run out
-of order. The cause has not been looked into.
+run. Both are block 0 of macroblock 1 of ``smptebars_96x32_q22_w3_interlace``, once in the
+timing pass and once in the stream. The block is set up while ``alr_rec`` holds its input for
+the Intra 16x16 macroblock that ends the frame chained before it. Its candidate 0 waits in the
+block slot behind the older block's runs, candidate 1 costs less and replaces it, and only
+candidate 1 is sent. This is the documented case of the run rule, not a sampling fault, and the
+reconstruction and coefficients of that macroblock match the model. The loop test prints every
+block committed without a run of candidate 0, with its costs and runs. Rank 2 and rank 3 after
+a single run are reachable the same way, when the port stays held until the cost of that
+candidate, and are listed with the reachable bins that no test hits.
 
 Run time
 ~~~~~~~~
