@@ -1996,7 +1996,10 @@ candidate 1 is sent. This is the documented case of the run rule, not a sampling
 reconstruction and coefficients of that macroblock match the model. The loop test prints every
 block committed without a run of candidate 0, with its costs and runs. Rank 2 and rank 3 after
 a single run are reachable the same way, when the port stays held until the cost of that
-candidate, and are listed with the reachable bins that no test hits.
+candidate, and are listed with the reachable bins that no test hits. With the loop variants
+alone (``make coverage TESTS='^loop\.'``), rank 1 after one run is hit and none of the 18 listed
+bins of ``cg_fd_commit`` is. The whole ``make coverage`` has not been run with the list in this
+form.
 
 Run time
 ~~~~~~~~
