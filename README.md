@@ -186,6 +186,12 @@ its reason.
   time. The second attempt opens a macroblock as soon as it is taken and starts blocks 0 and 1
   once source rows 0 to 7 and the top line are in, which brought the figure down from 116. The
   average (38.8) and the alternating frames (54.1) are met. `top.targets` fails on it.
+- An Intra 8x8 block set up while `alr_rec` holds its input for an Intra 16x16 macroblock can
+  commit a later candidate without candidate 0 ever entering `alr_rec`, as the run rule allows
+  (2 blocks in `loop.schedule`). Rank 2 and rank 3 after one run are reachable but no test hits
+  them, and they are listed as such in the coverage exclusions. A run already in the transfer
+  register is still sent when a cheaper candidate is known by the time the port frees, so
+  `alr_rec` then works on a result that can never commit.
 - In `loop.schedule` the setup cycle of a block is taken as its first run minus a = 5, not
   observed, and the check that k.0 is issued before (k-1).3 commits compares the first run of
   k.0 with the commit report. The run monitor that checks every run against the model's costs
