@@ -1267,11 +1267,12 @@ beat, a padding step, a count moving between its stages, a count taken by ``alr_
 issued, an address, data beat or response handshake, a frame report, an error pulse,
 ``i_ring_restart`` and the resynchronisation after an abort. A count waiting on ``i_cap_ready``
 needs no clock. The clock
-stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
-stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
-``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
-the read pointer differs from the one last sampled, and for the following cycle in which the
-free count catches up.
+stays stopped while a slice waits for coder bytes and while bytes wait behind a full FIFO or a
+stalled AXI channel. It runs while a chunk waits for ring space, because the free space is
+recomputed from ``i_ring_rdptr`` two cycles behind it and a stopped writer could only see a move
+of the read pointer through a path from that port to ``o_busy``. A chunk that has its space and
+waits only for an AXI handshake lets the clock stop, because the space it saw can only grow
+while the host reads.
 
 The header bit accumulator loads only when a field is placed or a byte leaves it. The registers
 below load in every clocked cycle.
@@ -1282,15 +1283,12 @@ Register                                          Module            Reason
 ``state_r``                                       ``alr_nal``       Slice sequencing state
 ``step_r``, ``acc_length_r``, ``frame_start_r``,  ``alr_nal_hdr``   Header step and bit count,
 ``vcl_r``, ``out_valid_r``                                          output valid
-``free_stale_r``, ``report_valid_r``,             ``alr_nal_axi``   Free-space wake-up, report
-``write_error_r``                                                   and error pulses
+``report_valid_r``, ``write_error_r``             ``alr_nal_axi``   Report and error pulses
 ================================================= ================= ==========================
 
-``gap_r``, ``free_r`` and ``rdptr_r`` load in every cycle in which a chunk is offered, because
-the host may move its read pointer in any cycle. The wake-up compares ``i_ring_rdptr`` with
-``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
-``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
-point.
+``gap_r`` and ``free_r`` load in every clocked cycle in which a chunk is offered, because the
+host may move its read pointer in any cycle. The hold after a burst is issued covers the move of
+the issue point.
 
 Writer timing
 ~~~~~~~~~~~~~

@@ -244,9 +244,10 @@ module alr_fetch_axi
 
   // status
   assign o_idle = !line_active_r && (outstanding == '0) && (wr_count == '0);
-  // bursts in flight and a stalled address or beat need no clock, the handshake wakes the unit
-  assign o_busy       = line_take || issue || (o_arvalid && i_arready) || r_take
-                        || (o_wr_valid && i_wr_ready) || i_flush;
+  // Bursts in flight and a stalled address need no clock, because the handshake wakes the
+  // unit. A queued beat asks for the clock whether or not the row buffer takes it, so that
+  // o_busy does not wait for the bank arbiter and the read addresses behind it.
+  assign o_busy = line_take || issue || (o_arvalid && i_arready) || r_take || o_wr_valid || i_flush;
 
 `ifndef SYNTHESIS
   // bursts owed by the interconnect, counted at the ports

@@ -211,9 +211,14 @@ module alr_nal
   // a picture whose bins exceed 32 / 3 per byte plus 96 per macroblock gets cabac_zero_words,
   // one per 96 of excess in 3 * bins - 32 * bytes - 288 * macroblocks
   always_ff @(posedge i_clk) begin
-    if (slice_end) begin
+    if (!i_rst_n) begin
+      frame_bins_r <= '0;
+    end else if (slice_end) begin
       frame_bins_r <= (first_in_frame_r ? '0 : frame_bins_r) + BINS_W'(i_out_item.bin_count);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == ST_PAD_SUM) begin
       bins_term_r  <= EXCESS_W'(frame_bins_r) + EXCESS_W'({frame_bins_r, 1'b0});
       bytes_term_r <= EXCESS_W'({vcl_bytes, 5'b0}) + mbs_term_r;

@@ -1096,9 +1096,10 @@ module tb_nal;
     recorded_fields = expect_fields.size();
 
     // full ring for thousands of cycles, then drained, with the coder side at full rate
+    // the hold is twice the checked time, because filling the ring takes a random share of it
     saved_stall     = stall_percent;
     stall_percent   = 0;
-    u_ring.hold(FULL_HOLD_CYCLES);
+    u_ring.hold(2 * FULL_HOLD_CYCLES);
     for (int index = 0; index < 5; index++) begin
       run_frame(plan_frame("fill", 64, 64, 4, 0, 0, 1200));
     end
