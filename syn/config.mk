@@ -57,6 +57,14 @@ export PRE_GLOBAL_ROUTE_TCL = $(ALR_ROOT)/syn/pnr_hold.tcl
 # leaves 10 ps to spare.
 export HOLD_SLACK_MARGIN = 10
 
+# alr_nbr missed hold at BC by 12.8 ps on macro pins after routing with the 10 ps margin. The
+# routed clock reached the macros 8.8 ps later and the data 7.4 ps sooner than estimated, so that
+# block is repaired with 30 ps to spare, and its extra hold buffers need a higher limit.
+ifeq ($(UNIT),nbr)
+export HOLD_SLACK_MARGIN = 30
+export ALR_HOLD_BUFFER_PERCENT = 100
+endif
+
 ifdef LAYOUT
 ifeq ($(UNIT),fetch)
 # the row buffer at MAX_WIDTH 7680 is 92 macros, too large for one layout
