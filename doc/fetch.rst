@@ -208,8 +208,8 @@ interconnect is reset with the unit.
 Clock gating
 ------------
 
-``o_busy`` is high only in cycles in which a register of the unit changes: a frame taken, a
-line passed to the burst engine, a burst issued, an address accepted (``o_arvalid`` and
+``o_busy`` is high in cycles in which a register of the unit changes: a frame taken, a line
+passed to the burst engine, a burst issued, an address accepted (``o_arvalid`` and
 ``i_arready``), a read beat taken, a beat written into the row buffer, a row buffer request
 granted, a read in the row buffer pipeline, a token taken, a release, a step of the slot layout,
 a slot allocated, and ``i_flush``. The clock stays stopped while the unit only waits: for a
@@ -217,6 +217,11 @@ frame it cannot yet take, for ARREADY, for read data of bursts in flight, for a 
 for a client to take a token or release a row. A handshake that ends such a wait enters
 ``o_busy`` combinationally in the same cycle, so the edge that completes it reaches the unit.
 A waiting address, token or beat stays in its register while the clock is stopped.
+
+Three terms ask for the clock when a change is possible rather than certain, so that no long
+path runs from an input to ``o_busy``: a line offered to an idle burst engine, an active line
+with a free burst slot, and a beat in the write queue. The first two stay high after a read
+error until the abort, and the third while the row buffer arbiter serves other requests.
 
 Every datapath register loads only with the valid or handshake of its operand. The registers
 below load in every clocked cycle. They are control bits, none of them holds data.

@@ -72,6 +72,7 @@ module alr_fetch_axi
   logic                         line_take;
   burst_t                       burst;
   logic                         burst_free;
+  logic                         issue_open;
   logic                         burst_ready;
   logic                         head_valid;
   burst_t                       head;
@@ -245,9 +246,13 @@ module alr_fetch_axi
   // status
   assign o_idle = !line_active_r && (outstanding == '0) && (wr_count == '0);
   // Bursts in flight and a stalled address need no clock, because the handshake wakes the
-  // unit. A queued beat asks for the clock whether or not the row buffer takes it, so that
-  // o_busy does not wait for the bank arbiter and the read addresses behind it.
-  assign o_busy = line_take || issue || (o_arvalid && i_arready) || r_take || o_wr_valid || i_flush;
+  // unit. A queued beat, a line offered to an idle engine and a burst with a free slot ask for
+  // the clock whether or not they go ahead, so that o_busy waits neither for the row buffer
+  // arbiter nor for the abort and read data checks behind the issue.
+  assign issue_open = line_active_r && (32'(outstanding) < READ_OUTSTANDING)
+      && (!ar_valid_r || i_arready);
+  assign o_busy = (i_line_valid && !line_active_r) || issue_open || (o_arvalid && i_arready)
+      || r_take || o_wr_valid || i_flush;
 
 `ifndef SYNTHESIS
   // bursts owed by the interconnect, counted at the ports

@@ -314,9 +314,9 @@ module alr_fetch_ctl
 
   // status
   assign o_idle = (state_r == CTL_IDLE) && all_free;
+  // a line taken by the burst engine wakes the unit through the engine's own busy
   assign o_busy = start || i_flush || i_fill_valid || token_take || (i_release != '0)
-               || (state_r == CTL_LAYOUT) || line_take || alloc
-               || ((state_r == CTL_DRAIN) && all_free);
+               || (state_r == CTL_LAYOUT) || alloc || ((state_r == CTL_DRAIN) && all_free);
 
 `ifndef SYNTHESIS
   a_fill_in_order :

@@ -65,8 +65,10 @@ module alr_nal_beat
   logic [             31:0] next_offset;
   logic [             31:0] fill_offset;
 
-  assign o_ready      = i_beat_ready && i_chunk_ready && i_frame_ready && !i_flush;
-  assign take         = i_valid && o_ready;
+  // The abort stops the take and not the ready, so that no path runs from i_flush through the
+  // escaper and the header generator to o_busy. Every stage ahead of this one clears on i_flush.
+  assign o_ready      = i_beat_ready && i_chunk_ready && i_frame_ready;
+  assign take         = i_valid && o_ready && !i_flush;
   assign count        = 3'(i_bytes.count);
   assign frame_end    = i_bytes.frame_end;
   assign lane_end     = {1'b0, lane_r} + (BEAT_LANE_W + 1)'(count);

@@ -79,6 +79,7 @@ module alr_nal_hdr
 
   step_e                          step_r;
   step_e                          step_nxt;
+  step_e                          step_run;
   logic        [       ACC_W-1:0] acc_r;
   logic        [       ACC_W-1:0] acc_nxt;
   logic                           acc_load;
@@ -243,11 +244,7 @@ module alr_nal_hdr
     out_nxt         = out_r;
     acc_load        = 1'b0;
 
-    if (i_start) begin
-      step_nxt        = i_slice.first_in_frame ? ST_SPS_CODE0 : ST_SLICE_CODE0;
-      frame_start_nxt = i_slice.first_in_frame;
-      vcl_nxt         = 1'b0;
-    end else if (acc_length_r >= ACC_LENGTH_W'(8)) begin
+    if (acc_length_r >= ACC_LENGTH_W'(8)) begin
       if (can_emit) begin
         out_valid_nxt   = 1'b1;
         out_nxt         = '0;
@@ -297,6 +294,15 @@ module alr_nal_hdr
         end
       endcase
     end
+
+    // The start is applied last, to a generator that is idle, and o_busy reads the step from
+    // before it. No path then runs from the coder's item through the header steps to o_busy.
+    step_run = step_nxt;
+    if (i_start) begin
+      step_nxt        = i_slice.first_in_frame ? ST_SPS_CODE0 : ST_SLICE_CODE0;
+      frame_start_nxt = i_slice.first_in_frame;
+      vcl_nxt         = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -335,7 +341,7 @@ module alr_nal_hdr
   assign o_idle = (step_r == ST_IDLE) && (acc_length_r == '0) && !out_valid_r;
 
   // a byte waiting for the escape stage needs no clock
-  assign o_busy        = i_start || acc_load || (step_nxt != step_r)
+  assign o_busy        = i_start || acc_load || (step_run != step_r)
                          || (acc_length_nxt != acc_length_r) || (out_valid_nxt != out_valid_r)
                          || (out_valid_nxt && can_emit);
 
