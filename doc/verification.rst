@@ -1613,6 +1613,10 @@ Row  Present line              Job of the original line
 Rows 17, 18, 22, 23, 24, 28, 29, 47 and 50 are caught by their tests. Row 19 survives
 ``cabac.stall`` and is proved equivalent (below).
 
+Rows 41 and 61 follow their lines in ``alr_nal_beat`` after the abort moved from the ready of the
+beat assembler to its take. Each keeps its fault, ``&&`` to ``||`` after the first term, on the
+rewritten line, and its old and new text were updated with the line.
+
 ========== ==== ======= ==== ====== ========== ======
 Unit       Rows Control Data Killed Equivalent Waived
 ========== ==== ======= ==== ====== ========== ======
