@@ -277,4 +277,94 @@ module fv_cabac_merge
     end
   end
 
+`ifdef MERGE_PROGRESS
+  // Progress of the head. Its work is its bins not yet issued: the run owed and every regular bin
+  // from the next lane on with its bypass run, or 1 for a token. A cycle is blocked without the
+  // credit, or with a run owed and no bypass bin in the buffer. Every other cycle with a head
+  // issues a segment of at least one bin, and the head leaves with the segment that ends its
+  // work, so a head of work W leaves within W cycles plus its blocked cycles.
+  localparam int unsigned WORK_W = 10;
+
+  logic [WORK_W-1:0] work;
+  logic [WORK_W-1:0] work_after;
+  logic [WORK_W-1:0] full_work;
+  logic [WORK_W-1:0] seg_bins;
+  logic              blocked;
+  logic [WORK_W-1:0] spent_r;
+  logic [      15:0] blocked_r;
+  logic [      16:0] age_r;
+
+  function automatic logic [WORK_W-1:0] group_work(coded_t coded, logic [2:0] lane_from,
+                                                   logic [BYP_COUNT_W-1:0] owed);
+    logic [WORK_W-1:0] total;
+    total = WORK_W'(owed);
+    for (int lane = 0; lane < SEG_SLOTS; lane++) begin
+      if ((lane >= 32'(lane_from)) && (lane < 32'(coded.count))) begin
+        total = total + WORK_W'(coded.results[lane].tag.bypass_count) + 1'b1;
+      end
+    end
+    return total;
+  endfunction
+
+  always_comb begin
+    if (i_coded.kind != SEG_BINS) begin
+      full_work  = WORK_W'(1);
+      work       = WORK_W'(1);
+      work_after = '0;
+    end else begin
+      full_work  = group_work(i_coded, '0, '0);
+      work       = group_work(i_coded, 3'(u_merge.lane_r), u_merge.pend_r);
+      work_after = group_work(i_coded, 3'(u_merge.lane_nxt), u_merge.pend_nxt);
+    end
+    seg_bins = (i_coded.kind != SEG_BINS) ? WORK_W'(1) : WORK_W'(u_merge.seg_nxt.bin_total);
+    blocked  = !i_credit_ok || ((u_merge.pend_r != '0) && (u_merge.buffer_count_r == '0));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_coded_valid || coded_pop) begin
+      spent_r   <= '0;
+      blocked_r <= '0;
+      age_r     <= '0;
+    end else begin
+      spent_r   <= spent_r + (u_merge.issue ? seg_bins : '0);
+      blocked_r <= blocked_r + 16'(blocked);
+      age_r     <= age_r + 1'b1;
+    end
+  end
+
+  // stalls clear within 65,534 blocked cycles of a head, so the counts do not wrap
+  always_comb begin
+    assume (blocked_r != '1);
+  end
+
+  always_comb begin
+    if (past_r && i_rst_n) begin
+      // a head that is not blocked issues, and a bypass group is taken while the buffer has room
+      if (i_coded_valid && !blocked) begin
+        assert (u_merge.issue);
+      end
+      if (i_byp_valid && (32'(u_merge.buffer_count_r) <= SEG_BYPASS)) begin
+        assert (byp_pop);
+      end
+
+      // every segment takes bins of the head's work, and the head leaves when it is done
+      if (i_coded_valid) begin
+        assert ((work != '0) && (work <= full_work));
+        assert (spent_r + work == full_work);
+        assert ((u_merge.lane_r != '0) || (spent_r == '0));
+        assert (32'(age_r) <= 32'(spent_r) + 32'(blocked_r));
+        if (u_merge.issue) begin
+          assert ((seg_bins != '0) && (seg_bins <= work));
+          assert (coded_pop == (seg_bins == work));
+          if (!coded_pop) begin
+            assert (work_after == work - seg_bins);
+          end
+        end
+      end else begin
+        assert ((spent_r == '0) && (blocked_r == '0) && (age_r == '0));
+      end
+    end
+  end
+`endif
+
 endmodule
