@@ -7,9 +7,10 @@ module fv_cabac_join_hold
   import alr_cabac_hpc_pkg::*;
   import alr_cabac_pkg::*;
 #(
-    parameter int unsigned STALLS   = 4,
-    parameter int unsigned DEADLINE = 36,
-    parameter int unsigned MB_ITEMS = 0
+    parameter int unsigned STALLS     = 4,
+    parameter int unsigned DEADLINE   = 36,
+    parameter int unsigned MB_ITEMS   = 0,
+    parameter int unsigned HOLD_WORDS = 4
 ) (
     input logic i_clk,
 
@@ -19,6 +20,8 @@ module fv_cabac_join_hold
 
   localparam int unsigned ITEMS = 32;
   localparam int unsigned INDEX_W = 5;
+  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_WORDS);
+  localparam int unsigned POINTER_W = HOLD_ADDR_W + 1;
 
   logic first_r = 1'b1;
   logic rst_n;
@@ -47,7 +50,7 @@ module fv_cabac_join_hold
       .REG_FIFO_DEPTH (2),
       .BYP_FIFO_DEPTH (2),
       .DESC_FIFO_DEPTH(4),
-      .HOLD_WORDS     (4)
+      .HOLD_WORDS     (HOLD_WORDS)
   ) u_core (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
@@ -131,8 +134,11 @@ module fv_cabac_join_hold
 
   // A macroblock whose data fills the hold before its verdict stops the coder, because the
   // descriptor credit then holds back the segment that ends it. The design's hold has room for a
-  // macroblock up to its bit limit, so the progress task gives a macroblock at most MB_ITEMS data
-  // items, the room of the small hold built here.
+  // macroblock up to its bit limit. With MB_ITEMS set, a macroblock is given at most that many
+  // data items. Without it the hold must have room for every macroblock of the slice, which the
+  // invariants below show for a hold of 16 words.
+  localparam int unsigned MB_ROOM = (MB_ITEMS != 0) ? MB_ITEMS : HOLD_WORDS;
+
   logic [7:0] mb_data_r;
 
   always_ff @(posedge i_clk) begin
@@ -170,9 +176,9 @@ module fv_cabac_join_hold
   endfunction
 
   always_comb begin
-    out_item_t              entry;
-    logic      [WORD_W-1:0] word;
-    logic      [       1:0] address;
+    out_item_t                   entry;
+    logic      [     WORD_W-1:0] word;
+    logic      [HOLD_ADDR_W-1:0] address;
     place = taken_r;
     side  = '0;
 
@@ -187,7 +193,7 @@ module fv_cabac_join_hold
       end
     end
 
-    for (int slot = 0; slot < 5; slot++) begin
+    for (int slot = 0; slot <= HOLD_WORDS; slot++) begin
       logic present;
       if (slot == 0) begin
         present = u_core.u_hold.read_pending_r;
@@ -195,9 +201,9 @@ module fv_cabac_join_hold
                                             : u_core.u_hold.g_bank[0].u_ram.rdata_r;
       end else begin
         present = (slot - 1) < 32'(u_core.u_hold.held_r);
-        address = 2'(u_core.u_hold.read_addr_r + 2'(slot - 1));
-        word    = address[0] ? u_core.u_hold.g_bank[1].u_ram.mem_r[address[1]]
-                             : u_core.u_hold.g_bank[0].u_ram.mem_r[address[1]];
+        address = HOLD_ADDR_W'(u_core.u_hold.read_addr_r + HOLD_ADDR_W'(slot - 1));
+        word    = address[0] ? u_core.u_hold.g_bank[1].u_ram.mem_r[address[HOLD_ADDR_W-1:1]]
+                             : u_core.u_hold.g_bank[0].u_ram.mem_r[address[HOLD_ADDR_W-1:1]];
       end
       if (present) begin
         if (rst_n) assert (place != made_r);
@@ -235,9 +241,11 @@ module fv_cabac_join_hold
       assert (!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
       assert (32'(side) == 32'(u_core.u_hold.u_side_fifo.count_r));
       assert (u_core.u_pack.number_r[4:0] == made_r);
-      assert (32'(u_core.u_hold.held_r) <= 4);
-      assert (3'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r) <= u_core.u_hold.held_r);
-      assert (u_core.u_hold.write_addr_r == 3'(u_core.u_hold.read_addr_r + 3'(u_core.u_hold.held_r)));
+      assert (32'(u_core.u_hold.held_r) <= HOLD_WORDS);
+      assert (32'(POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r))
+          <= 32'(u_core.u_hold.held_r));
+      assert (u_core.u_hold.write_addr_r
+          == POINTER_W'(u_core.u_hold.read_addr_r + POINTER_W'(u_core.u_hold.held_r)));
       assert (32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) <= 4);
       assert (!u_core.u_hold.read_pending_r || (u_core.u_hold.read_bank_r
           == 1'(u_core.u_hold.read_addr_r - 1'b1)));
@@ -264,27 +272,27 @@ module fv_cabac_join_hold
   localparam logic [1:0] PHASE_BINS = 2'd1;
   localparam logic [1:0] PHASE_DONE = 2'd3;
 
-  logic  [9:0] rank;
-  logic  [9:0] rank_r;
-  logic  [9:0] work_r;
-  logic        live_r;
-  logic        stop_done_r;
-  logic        end_queued_r;
-  logic        stop_emit_r;
-  logic  [3:0] ends;
-  logic  [3:0] stops;
-  logic  [3:0] marks;
-  logic  [2:0] uncommitted;
-  logic  [2:0] committed;
-  logic  [1:0] phase;
-  logic        done;
-  logic        end_left;
-  logic        start_ahead;
-  logic        end_unmarked;
-  logic        open_data;
-  logic        verdict_ahead;
-  desc_t       queued        [4];
-  logic  [2:0] queue_count;
+  logic  [          9:0] rank;
+  logic  [          9:0] rank_r;
+  logic  [          9:0] work_r;
+  logic                  live_r;
+  logic                  stop_done_r;
+  logic                  end_queued_r;
+  logic                  stop_emit_r;
+  logic  [          3:0] ends;
+  logic  [          3:0] stops;
+  logic  [          3:0] marks;
+  logic  [POINTER_W-1:0] uncommitted;
+  logic  [POINTER_W-1:0] committed;
+  logic  [          1:0] phase;
+  logic                  done;
+  logic                  end_left;
+  logic                  start_ahead;
+  logic                  end_unmarked;
+  logic                  open_data;
+  logic                  verdict_ahead;
+  desc_t                 queued        [4];
+  logic  [          2:0] queue_count;
 
   // descriptor FIFO, oldest first
   assign queue_count = u_core.u_desc_fifo.count_r;
@@ -296,8 +304,8 @@ module fv_cabac_join_hold
   end
 
   assign phase       = u_core.u_merge.phase_r;
-  assign uncommitted = 3'(u_core.u_hold.write_addr_r - u_core.u_hold.commit_addr_r);
-  assign committed   = 3'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r);
+  assign uncommitted = POINTER_W'(u_core.u_hold.write_addr_r - u_core.u_hold.commit_addr_r);
+  assign committed   = POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r);
 
   always_comb begin
     desc_t     entry;
@@ -473,13 +481,13 @@ module fv_cabac_join_hold
   logic words_ok;
 
   always_comb begin
-    logic [WORD_W-1:0] word;
-    logic [       1:0] address;
+    logic [     WORD_W-1:0] word;
+    logic [HOLD_ADDR_W-1:0] address;
     words_ok = 1'b1;
-    for (int slot = 0; slot < 4; slot++) begin
-      address = 2'(u_core.u_hold.read_addr_r + 2'(slot));
-      word    = address[0] ? u_core.u_hold.g_bank[1].u_ram.mem_r[address[1]]
-                           : u_core.u_hold.g_bank[0].u_ram.mem_r[address[1]];
+    for (int slot = 0; slot < HOLD_WORDS; slot++) begin
+      address = HOLD_ADDR_W'(u_core.u_hold.read_addr_r + HOLD_ADDR_W'(slot));
+      word    = address[0] ? u_core.u_hold.g_bank[1].u_ram.mem_r[address[HOLD_ADDR_W-1:1]]
+                           : u_core.u_hold.g_bank[0].u_ram.mem_r[address[HOLD_ADDR_W-1:1]];
       if ((slot < 32'(u_core.u_hold.held_r)) && (slot >= 32'(committed))) begin
         words_ok &= !word[WORD_W-1];
       end
@@ -653,9 +661,10 @@ module fv_cabac_join_hold
       end
 
       // A macroblock in progress holds no more uncommitted words than the data items it has
-      // given, so with at most MB_ITEMS of them the hold always takes the next one.
+      // given, and those are fewer than the items of the slice, so the hold takes the next one.
       assert (words_ok);
-      assert (32'(mb_data_r) <= MB_ITEMS);
+      assert (32'(mb_data_r) <= MB_ROOM);
+      assert ((mb_data_r == '0) || (32'(mb_data_r) < 32'(made_r)));
       if (u_core.u_hold.ahead_r == '0) begin
         assert (32'(uncommitted) + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA))
             <= 32'(mb_data_r));
@@ -720,7 +729,7 @@ module fv_cabac_join_hold
       assert (!u_core.u_hold.fifo_push || u_core.u_hold.fifo_ready);
       assert (!(u_core.u_hold.direct && u_core.u_hold.read_pending_r));
       assert (!u_core.u_hold.side_pop || u_core.u_hold.side_valid);
-      assert (!u_core.u_hold.write || (32'(u_core.u_hold.held_r) < 4));
+      assert (!u_core.u_hold.write || (32'(u_core.u_hold.held_r) < HOLD_WORDS));
 `endif
 
 `ifndef JOIN_SAFETY
@@ -729,8 +738,8 @@ module fv_cabac_join_hold
       end
 
       // every word in use and committed, so one must be read while the output FIFO has room
-      if ((32'(u_core.u_hold.held_r) == 4)
-          && (3'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r) == 3'd4)
+      if ((32'(u_core.u_hold.held_r) == HOLD_WORDS)
+          && (32'(POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r)) == HOLD_WORDS)
           && (32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) < 4)) begin
         assert (u_core.u_hold.read);
       end
