@@ -1084,6 +1084,13 @@ into the parts below, and the table gives the state of each.
      - ``cabac_join/front_count``, ``front_move``, ``front_rank``
      - proved, in ``make formal``
    * - c
+     - The merge issues a segment in every cycle in which it holds a group or token, has the
+       credit and does not owe a bypass run with an empty buffer. Every segment takes at least
+       one bin of the group at the head, the group leaves with its last bin, and a bypass group
+       is taken whenever the buffer has room for it
+     - ``cabac_merge/progress``
+     - proved, in ``make formal``
+   * - c
      - The same within 34 cycles
      - ``open/cabac_join/front_bound``
      - undecided (abc bmc3 and abc pdr)
@@ -1094,7 +1101,8 @@ into the parts below, and the table gives the state of each.
      - passes at depth 24, in ``make formal``
    * - c
      - From the merge to the output, every item of the slice has left and the coder is idle
-       within 284 cycles with up to 4 stall cycles, for macroblocks of at most 4 data items
+       within 284 cycles with up to 4 stall cycles, with a hold of 16 words, which has room for
+       the data of every macroblock of the slice
      - ``cabac_join/hold_rank``
      - proved by induction, in ``make formal``
 
@@ -1104,13 +1112,15 @@ is proved in ``make formal`` by the rank tasks ``front_count``, ``front_move`` a
 ``front_rank`` (see Join of the stages). Progress through the hold is proved in ``make formal``
 by ``hold_rank`` with smtbmc bitwuzla and induction of depth 1, so its bound does not depend on
 a search depth. The bound of 284 cycles comes from a rank and is loose, because the rank counts
-the moves of one cycle one after another. It rests on one input rule: a macroblock gives at most
-4 data items, the room of the 4-word hold of the harness, before its verdict (see Join of the
-stages). The task took 87 s of wall time run alone and 243 s within the whole ``cabac_join``
-job. The four-bin coder is still not proved against the one-bin coder in ``make formal``. The
-progress statements reach the merge's input and start again from a stand-in of its output, so
-the merge itself is shown to keep order and content but not to make progress, and the input rule
-of ``hold_rank`` is not shown to hold for every slice of 12 bins.
+the moves of one cycle one after another. The task builds the hold with 16 words and puts no
+rule on the data items of a macroblock. Its invariants show that the data items of the
+macroblock in progress are fewer than the items of the slice, at most 14 for 12 bins, so the
+hold always has room for the next one. With the 4-word hold of the other tasks it needed the
+input rule that a macroblock gives at most 4 data items before its verdict, which a slice of 12
+bins breaks (one macroblock of 12 segments of one bin gives up to 11). Progress through the merge
+itself is proved by the ``progress`` task of ``cabac_merge`` (see Progress through the merge).
+The four-bin coder is still not proved against the one-bin coder in ``make formal``, for the
+reasons given under Composition for 12 bins.
 
 The harnesses share ``fv_cabac_std_pkg``, which holds the low register, the outstanding count,
 PutBit, EncodeBypass and EncodeFlush of clause 9.3.4 of the standard, written from the standard,
@@ -1333,7 +1343,8 @@ that the data does not enter it.
        idle, which bounds the slice at 284 cycles with up to 4 stall cycles.
 
 The harnesses build ``alr_cabac`` with 8 contexts, input FIFOs of depth 2, a descriptor FIFO of
-depth 4 and a hold of 4 words, so that full FIFOs and a full hold are reached in few cycles.
+depth 4 and a hold of 4 words (16 words in ``hold_rank``), so that full FIFOs and a full hold are
+reached in few cycles.
 Without the rank tasks the whole job passed in 2 min 14 s of wall time and 2 min 59 s of process
 time with two solver processes (``sby -j 2``), at a load average of about 12 on the 8-core
 machine. With ``hold_rank`` alone added it passed in 4 min 19 s of wall time and 5 min 41 s of
@@ -1448,7 +1459,7 @@ the coder stops for good. A bounded check (abc bmc3) reached that state at step 
 start, then segments of one or two bins without a macroblock end, 11 bins in all, whose first
 five data items fill the hold and the item register while four descriptors wait. The design's
 hold has room for a macroblock up to its bit limit (Entropy coder and bitstream writer,
-Macroblock size limit), so ``hold_rank`` gives a macroblock at most 4 data items. With that
+Macroblock size limit), so these checks gave a macroblock at most 4 data items. With that
 rule, abc bmc3 found a trace in 31 s in which the slice end had not left by cycle 40 after 4
 stall cycles (9 of its 10 items out), so the bound of 40 cycles is false. With the deadline at
 48 cycles, abc bmc3 had not decided the step at the deadline after 11 minutes,
@@ -1476,18 +1487,129 @@ counted one after another. The induction holds with the invariants of ``hold`` a
 * the words from the commit address on are data, and while no verdict is ahead they are no
   more than the data items of the macroblock in progress, whose end is still in front of the
   emit stage,
+* the data items of the macroblock in progress are fewer than the items made, and the items
+  made and still to come are at most the bins issued plus 3, so a slice of 12 bins gives a
+  macroblock at most 14 data items and the 16-word hold never refuses one,
 * the items made are fewer than the 32 numbers of the harness, and the first half of the coder
   has nothing to do.
 
 A copy of the hold that refuses an item once three words are in use fails the induction step.
 
-Had part c passed in full, the argument for 12 bins would have been: part a gives, for
-every group stage 1 takes and every segment stage 3 forms, the range, shift and addend of each
-bin that the standard gives for the same bins in order, for any number of groups and so for
-every mix; part b gives the bits of the standard for any sequence of such segments, and the
-packer proof places them in the bytes; part c shows that the glue hands each part the bins,
-results, segments, descriptors and items in the order that its proof assumes and that the slice
-ends.
+Progress through the merge
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``progress`` task of ``cabac_merge`` runs the harness of the ``order`` task with the real
+``alr_cabac_merge`` and adds a rank of the head of the coded FIFO. The work of a group is its
+bins not yet issued: the bypass run still owed and every regular bin from the next lane on with
+its own bypass run. A token has a work of 1. A cycle is blocked when the credit is not given, or
+when a run is owed and the bypass buffer is empty. The task asserts, for any groups, tokens,
+bypass groups and credit:
+
+* a head that is not blocked issues a segment in that cycle,
+* a bypass group is taken whenever the buffer holds at most 8 bins,
+* every segment takes at least one bin and at most the work of the head, the work falls by
+  exactly the bins of the segment, and the head leaves the FIFO with the segment that ends its
+  work,
+* the cycles a head has waited are at most the bins issued from it plus its blocked cycles.
+
+A group of work W therefore leaves within W cycles plus its blocked cycles. A group has a work of
+at most 256 (4 regular bins with runs of 63), and the groups and tokens of a slice of 12 bins
+together have a work of 14. The harness assumes that a head is blocked for fewer than 65,535
+cycles, so that its counters do not wrap. The task is an induction of depth 1 with smtbmc
+bitwuzla that keeps the invariants of ``order``. It passed in 234 s of wall time and 163 s of
+process time run alone at a load average of 24. A copy of the merge that issues with a run owed
+only when none is owed, ignoring the bins in its buffer, fails the first assertion at step 2 of
+a bounded check.
+
+Composition for 12 bins
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The reference of the parts is the one-bin procedure of clause 9.3.4 in ``fv_cabac_std_pkg``
+(range update, PutBit, EncodeBypass and EncodeFlush, one bin at a time), which codes the same
+bins as the one-bin coder ``fv_onebin`` of the simulation miter. ``fv_onebin`` itself is not
+part of any proof. Part a gives, for every group that stage 1 takes and every segment that stage
+3 forms, the range, shift and add of each bin that the one-bin procedure gives for the same bins
+in order, for any number of groups and so for every mix of regular, bypass and terminate bins.
+Part b gives the bits of the standard's encoder for any sequence of such segments, and the
+packer proof places them in the bytes. Part c shows that the glue hands each part the bins,
+results, segments, descriptors and items in the order that its proof assumes, and that the slice
+ends. Each assumption of a job is asserted by the job named in the table below, on the same
+signals from the same reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Job
+     - Assumption
+     - Proved by
+   * - ``cabac_hpc_contexts``, ``cabac_hpc_update``
+     - Bins and slice tokens reach stage 1 in slice order
+     - ``cabac_join/front``
+   * - ``cabac_merge`` (both tasks)
+     - The heads of the coded FIFO and the bypass FIFO stay until taken, with groups of 1 to 4
+       results and bypass groups of 1 to 8 bins
+     - ``cabac_join/fifo_*``, ``cabac_join/front`` (input rules of ``fv_cabac_join_hpc``)
+   * - ``cabac_low`` and the ``cabac_low_*`` jobs
+     - Segments as the merge forms them
+     - ``cabac_merge/order``
+   * - ``cabac_std_stream``
+     - Every regular bin has an rLPS of at least 4 that leaves at least 128 for the MPS
+     - ``cabac_hpc_update`` (the one-bin procedure with Table 9-44)
+   * - ``cabac_stream_segment``
+     - The chunk of every bin keeps the carry rules, and a segment holds up to 4 regular or
+       terminate bins and up to 8 bypass bins, ended by a terminate bin of value 1
+     - ``cabac_std_stream``, ``cabac_merge/order``
+   * - ``cabac_emit_stream``
+     - The chunk of every segment keeps the same rules, with a shift of at most 35
+     - ``cabac_stream_segment``
+   * - ``cabac_emit_stream``, the ``cabac_low_*`` jobs
+     - No abort and no I_PCM segment
+     - The slice: 12 bins give at most 76 bits, far below the limits of Macroblock size limit
+   * - ``cabac_pack_bit``
+     - Runs of fewer than 1,000 bits and slices of fewer than 3,000 bits
+     - ``cabac_outstanding`` (the run is at most the 76 events of the slice)
+   * - ``cabac_join/front`` and its rank tasks
+     - Stages 1 and 2 behave as ``fv_cabac_join_hpc``
+     - ``cabac_hpc_contexts``, ``cabac_hpc_update``
+   * - ``cabac_join/desc``, ``desc_bound``, ``hold``, ``hold_rank``
+     - Segments as ``fv_cabac_join_merge_out`` issues them, and the low update and emit stage
+       as their stand-ins
+     - ``cabac_merge/order``, ``cabac_low``, ``cabac_emit_stream``
+   * - ``cabac_join/hold``, ``hold_rank``
+     - The packer gives one item of 0 to 2 bytes, or none, for each descriptor
+     - not proved, see below
+   * - ``cabac_join/front_rank``, ``desc_bound``, ``hold_rank``
+     - At most 4 stall cycles of the stand-ins of the merge and the packer
+     - not proved for the real merge and packer, see below
+
+Every proof of order, content and bits is an induction, so it holds for any number of cycles and
+any stalls, and no search depth limits it. The slice of 12 bins enters as the slice that
+``fv_cabac_feed`` and ``fv_cabac_join_merge_out`` form (``SLICE_BINS`` 12), as the counts of the
+stream proofs (fewer than 4,000 renormalization events against at most 76), and as the ranks of
+the progress tasks. The progress bounds for 12 bins are 93 cycles to the merge, W cycles plus
+the blocked cycles for each head in the merge (14 issues for the whole slice), 42 cycles from the
+merge's stand-in to the packer (bounded check of depth 44) and 284 cycles to the output, each
+with at most 4 stall cycles of the stand-ins.
+
+The miter is not met in ``make formal``, because two assumptions of part c are not proved:
+
+* ``fv_cabac_join_pack_out`` gives one item for each descriptor. ``alr_cabac_pack`` takes at most
+  16 bits of a descriptor in a cycle and gives an item in each of those cycles, so a descriptor
+  of more than 16 bits (a segment of three regular bins with 6 shifts each, or a long run of 1s)
+  gives two or more items and holds the descriptor FIFO meanwhile. ``hold`` and ``hold_rank``
+  do not cover such descriptors.
+* The progress bounds of the three rank tasks and of ``desc_bound`` are proved for at most 4
+  stall cycles of the stand-ins. The real merge takes several cycles for a group with several
+  segments and waits for bypass bins and the credit, and the real packer takes several cycles
+  for a long descriptor, so those stall counts are not shown for the real stages. That the
+  slice ends in the whole coder is argued from the per-cycle statements of ``front_move``,
+  ``cabac_merge/progress`` and ``hold_rank``, and is not proved. The assumption of
+  ``cabac_merge/progress`` that a head is blocked for fewer than 65,535 cycles rests on the same
+  argument.
+
+The one-job miter under ``dv/formal/cabac/open`` does not finish (see Entropy coder and
+bitstream writer, Coder miter), and the Verilator run of ``cabac_miter`` is a simulation.
 
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
