@@ -259,6 +259,15 @@ module fv_cabac_pack_bit
     end
   end
 
+  // A step that does not finish a descriptor of bits takes 16 of its bits and gives a data item
+  // of two bytes. The join proof counts on this to bound the steps of a slice by its bits.
+  always_comb begin
+    if (!first_r && u_pack.step && (desc.kind == DESC_BITS) && !u_pack.pad && !u_pack.done) begin
+      assert (!desc_pop && item_valid && (item.kind == OUT_DATA) && (item.count == 2'd2));
+      assert (32'(u_pack.chunk_length) == CHUNK_BITS);
+    end
+  end
+
   // the followed bit leaves in its place with its value, or as padding after the last bit
   always_comb begin
     if (!first_r && take && (item.kind inside {OUT_DATA, OUT_MB_MARK})
@@ -299,10 +308,10 @@ module fv_cabac_pack_bit
     end
     pad_pending = held_bits && held_desc_r.align && !u_pack.started_r
         && (u_pack.acc_length_r != '0);
-    pad_left    = pad_pending ? COUNT_W'(4'd8 - 4'(u_pack.acc_length_r)) : '0;
-    remaining   = held_bits ? desc_length - consumed + pad_left : '0;
-    acc_offset  = position_r - out_bits_r;
-    held_start  = bits_r - desc_length;
+    pad_left = pad_pending ? COUNT_W'(4'd8 - 4'(u_pack.acc_length_r)) : '0;
+    remaining = held_bits ? desc_length - consumed + pad_left : '0;
+    acc_offset = position_r - out_bits_r;
+    held_start = bits_r - desc_length;
     snap_offset = position_r - out_bits_snap_r;
     unique case (feed_r)
       FEED_START: feed_kind = DESC_START;
