@@ -11,6 +11,7 @@ desc
 desc_bound
 hold
 hold_full
+hold_facts
 hold_rank
 
 [options]
@@ -30,6 +31,8 @@ front: depth 1
 rank: depth 1
 desc: depth 1
 hold: depth 1
+hold_facts: mode prove
+hold_facts: depth 1
 hold_rank: mode prove
 hold_rank: depth 1
 desc_bound: mode bmc
@@ -46,6 +49,7 @@ front: smtbmc bitwuzla
 rank: smtbmc bitwuzla
 desc: smtbmc bitwuzla
 hold: smtbmc bitwuzla
+hold_facts: smtbmc bitwuzla
 hold_rank: smtbmc bitwuzla
 desc_bound: abc bmc3
 hold_full: abc bmc3
@@ -59,7 +63,8 @@ front: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc
 desc: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc
 desc_bound: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc -G DEADLINE=42
 hold: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold
-hold_rank: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G HOLD_WORDS=16
+hold_facts: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK -D HOLD_FACTS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G HOLD_WORDS=16
+hold_rank: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK -D HOLD_FACTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G HOLD_WORDS=16
 hold_full: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G STALLS=24 -G DEADLINE=255
 front_count: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D JOIN_RANK -D JOIN_RANK_COUNT alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front
 front_move: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D JOIN_RANK -D JOIN_RANK_MOVE alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front

@@ -18,6 +18,14 @@ module fv_cabac_join_hold
     input logic i_out_ready
 );
 
+  // The rank task takes the facts of the invariants as proved by the task that asserts them
+  // on the same build, so that its induction has only the rank to show.
+`ifdef HOLD_FACTS_PROVED
+  `define HOLD_FACT assume
+`else
+  `define HOLD_FACT assert
+`endif
+
   localparam int unsigned ITEMS = 32;
   localparam int unsigned INDEX_W = 5;
   localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_WORDS);
@@ -186,9 +194,8 @@ module fv_cabac_join_hold
       if (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) begin
         entry = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
         if (rst_n)
-          assert ((place != made_r) && same(
-              entry, place, kind_r[place], count_r[place], bins_r[place]
-          ));
+          `HOLD_FACT((place != made_r) && same(
+                     entry, place, kind_r[place], count_r[place], bins_r[place]));
         place = place + 1'b1;
       end
     end
@@ -206,19 +213,20 @@ module fv_cabac_join_hold
                              : u_core.u_hold.g_bank[0].u_ram.mem_r[address[HOLD_ADDR_W-1:1]];
       end
       if (present) begin
-        if (rst_n) assert (place != made_r);
+        if (rst_n) `HOLD_FACT(place != made_r);
         if (word[WORD_W-1]) begin
           entry = u_core.u_hold.u_side_fifo.mem_r[(32'(u_core.u_hold.u_side_fifo.rd_ptr_r)+32'(side))%4];
           if (rst_n)
-            assert ((32'(side) < 32'(u_core.u_hold.u_side_fifo.count_r))
+            `HOLD_FACT(
+                (32'(side) < 32'(u_core.u_hold.u_side_fifo.count_r))
                              && (kind_r[place] != OUT_DATA)
                              && same(
-                entry, place, kind_r[place], count_r[place], bins_r[place]
-            ));
+                entry, place, kind_r[place], count_r[place], bins_r[place]));
           side = side + 1'b1;
         end else begin
           if (rst_n)
-            assert ((kind_r[place] == OUT_DATA)
+            `HOLD_FACT(
+                (kind_r[place] == OUT_DATA)
                              && (count_r[place] == (word[WORD_W-2] ? 2'd2 : 2'd1))
                              && (word[4:0] == place));
         end
@@ -228,32 +236,37 @@ module fv_cabac_join_hold
 
     if (u_core.item_valid_r) begin
       if (rst_n)
-        assert ((place != made_r) && same(
-            u_core.item_r, place, kind_r[place], count_r[place], bins_r[place]
-        ));
+        `HOLD_FACT((place != made_r) && same(
+                   u_core.item_r, place, kind_r[place], count_r[place], bins_r[place]));
       place = place + 1'b1;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      assert (place == made_r);
-      assert (!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
-      assert (32'(side) == 32'(u_core.u_hold.u_side_fifo.count_r));
-      assert (u_core.u_pack.number_r[4:0] == made_r);
-      assert (32'(u_core.u_hold.held_r) <= HOLD_WORDS);
-      assert (32'(POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r))
+      `HOLD_FACT(place == made_r);
+      `HOLD_FACT(!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
+      `HOLD_FACT(32'(side) == 32'(u_core.u_hold.u_side_fifo.count_r));
+      `HOLD_FACT(u_core.u_pack.number_r[4:0] == made_r);
+      `HOLD_FACT(32'(u_core.u_hold.held_r) <= HOLD_WORDS);
+      `HOLD_FACT(
+          32'(POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r))
           <= 32'(u_core.u_hold.held_r));
-      assert (u_core.u_hold.write_addr_r
+      `HOLD_FACT(
+          u_core.u_hold.write_addr_r
           == POINTER_W'(u_core.u_hold.read_addr_r + POINTER_W'(u_core.u_hold.held_r)));
-      assert (32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) <= 4);
-      assert (!u_core.u_hold.read_pending_r || (u_core.u_hold.read_bank_r
+      `HOLD_FACT(32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) <= 4);
+      `HOLD_FACT(
+          !u_core.u_hold.read_pending_r || (u_core.u_hold.read_bank_r
           == 1'(u_core.u_hold.read_addr_r - 1'b1)));
-      assert (32'(u_core.u_hold.u_out_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_out_fifo.rd_ptr_r)
+      `HOLD_FACT(
+          32'(u_core.u_hold.u_out_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_out_fifo.rd_ptr_r)
           + 32'(u_core.u_hold.u_out_fifo.count_r)) % 4);
-      assert (32'(u_core.u_hold.u_side_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_side_fifo.rd_ptr_r)
+      `HOLD_FACT(
+          32'(u_core.u_hold.u_side_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_side_fifo.rd_ptr_r)
           + 32'(u_core.u_hold.u_side_fifo.count_r)) % 4);
-      assert (32'(u_core.u_hold.u_out_fifo.count_r) <= 4 && 32'(u_core.u_hold.u_side_fifo.count_r) <= 4);
+      `HOLD_FACT(
+          32'(u_core.u_hold.u_out_fifo.count_r) <= 4 && 32'(u_core.u_hold.u_side_fifo.count_r) <= 4);
     end
   end
 `endif
@@ -263,17 +276,22 @@ module fv_cabac_join_hold
   // before the merge issues it, one less for each of the seven register stages to the descriptor
   // FIFO, 12 in that FIFO (6 for the slice end once its mark is made), 5 for an item in the item
   // register, 4 for an uncommitted word in the hold, 3 for a committed one, 2 for the word being
-  // read and 1 in the output FIFO. Every cycle without a stall lowers the rank until it is 0,
-  // and the slice start, at most 12 segments and the slice end give at most 280 at the start.
+  // read and 1 in the output FIFO. Every further step the packer may still take on one
+  // descriptor weighs 6, since it makes an item of weight 5. Every cycle without a stall lowers
+  // the rank until the tokens weigh 0, and the slice start, at most 12 segments, the slice end
+  // and 4 further steps give at most 304 at the start.
   localparam int unsigned SLICE_BINS = 12;
   localparam int unsigned TOKEN_WEIGHT = 20;
-  localparam int unsigned RANK_START = (SLICE_BINS + 2) * TOKEN_WEIGHT;
+  localparam int unsigned EXTRA_WEIGHT = 6;
+  localparam int unsigned EXTRA_STEPS = 4;
+  localparam int unsigned RANK_START = (SLICE_BINS + 2) * TOKEN_WEIGHT + EXTRA_STEPS * EXTRA_WEIGHT;
   localparam logic [1:0] PHASE_START = 2'd0;
   localparam logic [1:0] PHASE_BINS = 2'd1;
   localparam logic [1:0] PHASE_DONE = 2'd3;
 
   logic  [          9:0] rank;
   logic  [          9:0] rank_r;
+  logic  [          9:0] rank_total;
   logic  [          9:0] work_r;
   logic                  live_r;
   logic                  stop_done_r;
@@ -317,7 +335,7 @@ module fv_cabac_join_hold
 
     // tokens the merge has still to issue
     if (phase == PHASE_START) begin
-      rank = 10'(RANK_START);
+      rank = 10'((SLICE_BINS + 2) * TOKEN_WEIGHT);
     end else if (phase == PHASE_BINS) begin
       rank = 10'(TOKEN_WEIGHT) * (10'(SLICE_BINS) - 10'(u_core.u_merge.bins_r) + 10'd1);
     end else if (phase != PHASE_DONE) begin
@@ -378,7 +396,10 @@ module fv_cabac_join_hold
     end
   end
 
-  assign done = rank == '0;
+  assign done       = rank == '0;
+
+  // steps of the packer beyond one for each descriptor still free to be taken
+  assign rank_total = rank + 10'(EXTRA_WEIGHT) * (10'(EXTRA_STEPS) - 10'(u_core.u_pack.extra_r));
 
   // the slice start has not yet reached the packer
   always_comb begin
@@ -462,7 +483,7 @@ module fv_cabac_join_hold
       end_queued_r <= 1'b0;
       stop_emit_r  <= 1'b0;
     end else begin
-      rank_r <= rank;
+      rank_r <= rank_total;
       work_r <= work_r + 10'(!stall && !done);
       live_r <= 1'b1;
       stop_emit_r <= u_core.u_low.valid_r[4] && (u_core.u_low.info_r[4].kind == SEG_BINS)
@@ -496,10 +517,11 @@ module fv_cabac_join_hold
 
   always_comb begin
     if (rst_n) begin
+`ifndef HOLD_FACTS
       // the rank falls in every cycle without a stall until the slice is through
-      assert (32'(rank) + 32'(work_r) <= RANK_START);
+      assert (32'(rank_total) + 32'(work_r) <= RANK_START);
       if (live_r) begin
-        assert (rank <= rank_r);
+        assert (rank_total <= rank_r);
       end
       if (!done) begin
         assert (32'(cycle_r) <= 32'(stalls_r) + 32'(work_r));
@@ -509,41 +531,43 @@ module fv_cabac_join_hold
       if (32'(cycle_r) >= RANK_START + STALLS) begin
         assert (done);
       end
+`endif
 
       // the merge stand-in issues one slice start, one stop and one slice end
-      assert ((phase != PHASE_START) || (u_core.u_merge.bins_r == '0));
-      assert ((phase != PHASE_BINS) || (32'(u_core.u_merge.bins_r) < SLICE_BINS));
-      assert (32'(u_core.u_merge.bins_r) <= SLICE_BINS);
-      assert (32'(ends) == 32'(phase == PHASE_DONE));
-      assert (32'(stops) == 32'((phase != PHASE_START) && (phase != PHASE_BINS)));
-      assert (!end_queued_r || (stop_done_r && !stop_emit_r && (phase == PHASE_DONE)));
-      assert (!stop_emit_r || (stop_done_r && u_core.u_emit.bits_valid_r));
-      assert (end_queued_r == (end_left || (u_core.u_desc_fifo.count_r != '0
+      `HOLD_FACT((phase != PHASE_START) || (u_core.u_merge.bins_r == '0));
+      `HOLD_FACT((phase != PHASE_BINS) || (32'(u_core.u_merge.bins_r) < SLICE_BINS));
+      `HOLD_FACT(32'(u_core.u_merge.bins_r) <= SLICE_BINS);
+      `HOLD_FACT(32'(ends) == 32'(phase == PHASE_DONE));
+      `HOLD_FACT(32'(stops) == 32'((phase != PHASE_START) && (phase != PHASE_BINS)));
+      `HOLD_FACT(!end_queued_r || (stop_done_r && !stop_emit_r && (phase == PHASE_DONE)));
+      `HOLD_FACT(!stop_emit_r || (stop_done_r && u_core.u_emit.bits_valid_r));
+      `HOLD_FACT(
+          end_queued_r == (end_left || (u_core.u_desc_fifo.count_r != '0
           && queued[2'(queue_count - 1'b1)].kind == DESC_END)));
       if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
-        assert (stop_done_r && !end_queued_r && !stop_emit_r);
+        `HOLD_FACT(stop_done_r && !end_queued_r && !stop_emit_r);
       end
       for (int stage = 0; stage < 5; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
-          assert (stop_done_r || ((u_core.u_low.valid_r >> (stage + 1)) != '0));
+          `HOLD_FACT(stop_done_r || ((u_core.u_low.valid_r >> (stage + 1)) != '0));
         end
       end
       if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_END)) begin
-        assert (stop_done_r || (u_core.u_low.valid_r != '0));
+        `HOLD_FACT(stop_done_r || (u_core.u_low.valid_r != '0));
       end
 
       // segments in issue order, the stop the last of the bins
       if (u_core.u_merge.seg_valid_r) begin
-        assert (u_core.u_merge.seg_r.kind != SEG_PCM);
-        assert (!u_core.u_merge.seg_r.stop || u_core.u_merge.seg_r.mb_end);
+        `HOLD_FACT(u_core.u_merge.seg_r.kind != SEG_PCM);
+        `HOLD_FACT(!u_core.u_merge.seg_r.stop || u_core.u_merge.seg_r.mb_end);
         if ((u_core.u_merge.seg_r.kind == SEG_BINS) && !u_core.u_merge.seg_r.stop) begin
-          assert (phase == PHASE_BINS);
+          `HOLD_FACT(phase == PHASE_BINS);
         end
       end
       for (int stage = 0; stage < 5; stage++) begin
         if (u_core.u_low.valid_r[stage]) begin
-          assert (u_core.u_low.info_r[stage].kind != SEG_PCM);
-          assert (!u_core.u_low.info_r[stage].stop || u_core.u_low.info_r[stage].mb_end);
+          `HOLD_FACT(u_core.u_low.info_r[stage].kind != SEG_PCM);
+          `HOLD_FACT(!u_core.u_low.info_r[stage].stop || u_core.u_low.info_r[stage].mb_end);
           if ((u_core.u_low.info_r[stage].kind == SEG_BINS) && !u_core.u_low.info_r[stage].stop)
           begin
             logic later_stop;
@@ -553,134 +577,145 @@ module fv_cabac_join_hold
               later_stop |= u_core.u_low.valid_r[newer] && u_core.u_low.info_r[newer].stop
                   && (u_core.u_low.info_r[newer].kind == SEG_BINS);
             end
-            assert (!stop_done_r && ((phase == PHASE_BINS) || later_stop));
+            `HOLD_FACT(!stop_done_r && ((phase == PHASE_BINS) || later_stop));
           end
         end
       end
-      assert (!u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != 2'd3));
+      `HOLD_FACT(!u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != 2'd3));
       for (int slot = 0; slot < 4; slot++) begin
         if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
-          assert (queued[slot].kind != 2'd3);
+          `HOLD_FACT(queued[slot].kind != 2'd3);
         end
       end
       if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_BITS)
           && !stop_emit_r) begin
-        assert (!stop_done_r);
+        `HOLD_FACT(!stop_done_r);
       end
 
       // items of the slice so far and to come, fewer than the numbers of the harness
-      assert (32'(made_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(
-          u_core.u_low.valid_r
-      )) + 32'(u_core.u_emit.desc_valid_r) + 32'(u_core.u_desc_fifo.count_r) +
-          32'(phase == PHASE_START) + 32'(phase != PHASE_DONE) + 32'(end_unmarked) <=
-          32'(u_core.u_merge.bins_r) + 3);
+      `HOLD_FACT(32'(made_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(u_core.u_low.valid_r
+                 )) + 32'(u_core.u_emit.desc_valid_r) + 32'(u_core.u_desc_fifo.count_r) +
+                     32'(phase == PHASE_START) + 32'(phase != PHASE_DONE) + 32'(end_unmarked) <=
+                     32'(u_core.u_merge.bins_r) + 3 + 32'(u_core.u_pack.extra_r));
+      `HOLD_FACT(32'(u_core.u_pack.extra_r) <= EXTRA_STEPS);
 
       // nothing comes before the slice start
       if (phase == PHASE_START) begin
-        assert (!u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0)
+        `HOLD_FACT(
+            !u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0)
             && !u_core.u_emit.desc_valid_r && (u_core.u_desc_fifo.count_r == '0));
       end
       if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_START)) begin
-        assert ((u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
+        `HOLD_FACT(
+            (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
             && (u_core.u_desc_fifo.count_r == '0));
       end
       for (int stage = 0; stage < 5; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_START)) begin
-          assert (((u_core.u_low.valid_r >> (stage + 1)) == '0) && !u_core.u_emit.desc_valid_r
+          `HOLD_FACT(
+              ((u_core.u_low.valid_r >> (stage + 1)) == '0) && !u_core.u_emit.desc_valid_r
               && (u_core.u_desc_fifo.count_r == '0));
         end
       end
       for (int slot = 1; slot < 4; slot++) begin
         if (slot < 32'(u_core.u_desc_fifo.count_r)) begin
-          assert (queued[slot].kind != DESC_START);
+          `HOLD_FACT(queued[slot].kind != DESC_START);
         end
       end
       if (start_ahead) begin
-        assert ((u_core.u_desc_fifo.count_r == '0) || (queued[0].kind == DESC_START));
-        assert (!u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != DESC_START)
+        `HOLD_FACT((u_core.u_desc_fifo.count_r == '0) || (queued[0].kind == DESC_START));
+        `HOLD_FACT(
+            !u_core.u_emit.desc_valid_r || (u_core.u_emit.desc_r.kind != DESC_START)
             || (u_core.u_desc_fifo.count_r == '0));
       end
       if (start_ahead) begin
-        assert ((made_r == '0) && (taken_r == '0) && !u_core.item_valid_r && (mb_data_r == '0)
+        `HOLD_FACT(
+            (made_r == '0) && (taken_r == '0) && !u_core.item_valid_r && (mb_data_r == '0)
             && !u_core.u_pack.end_marked_r && !ended_r);
       end
 
-      assert (taken_r <= made_r);
+      `HOLD_FACT(taken_r <= made_r);
       if (!start_ahead) begin
-        assert ((made_r != '0) && (kind_r[0] == OUT_SLICE_START));
+        `HOLD_FACT((made_r != '0) && (kind_r[0] == OUT_SLICE_START));
       end
       for (int place = 1; place < ITEMS; place++) begin
         if (place < 32'(made_r)) begin
-          assert (kind_r[place] != OUT_SLICE_START);
+          `HOLD_FACT(kind_r[place] != OUT_SLICE_START);
         end
       end
 
       // nothing follows the slice end
       for (int stage = 0; stage < 5; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
-          assert (!u_core.u_merge.seg_valid_r && ((u_core.u_low.valid_r & ((5'd1 << stage) - 5'd1))
+          `HOLD_FACT(
+              !u_core.u_merge.seg_valid_r && ((u_core.u_low.valid_r & ((5'd1 << stage) - 5'd1))
               == '0));
         end
       end
       if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
-        assert (!u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0));
+        `HOLD_FACT(!u_core.u_merge.seg_valid_r && (u_core.u_low.valid_r == '0));
       end
       for (int slot = 0; slot < 4; slot++) begin
         if ((slot < 32'(u_core.u_desc_fifo.count_r)) && (queued[slot].kind == DESC_END)) begin
-          assert ((slot + 1 == 32'(u_core.u_desc_fifo.count_r)) && !u_core.u_merge.seg_valid_r
+          `HOLD_FACT(
+              (slot + 1 == 32'(u_core.u_desc_fifo.count_r)) && !u_core.u_merge.seg_valid_r
               && (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r);
         end
       end
       if (end_left) begin
-        assert ((u_core.u_desc_fifo.count_r == '0) && !u_core.u_merge.seg_valid_r
+        `HOLD_FACT(
+            (u_core.u_desc_fifo.count_r == '0) && !u_core.u_merge.seg_valid_r
             && (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
             && (kind_r[INDEX_W'(made_r-1'b1)] == OUT_SLICE_END) && (made_r != '0));
         if (!u_core.item_valid_r || (u_core.item_r.kind != OUT_SLICE_END)) begin
-          assert (!u_core.item_valid_r);
+          `HOLD_FACT(!u_core.item_valid_r);
         end
       end
       if (ended_r) begin
-        assert (!u_core.item_valid_r && (taken_r == made_r) && done);
+        `HOLD_FACT(!u_core.item_valid_r && (taken_r == made_r) && done);
       end
 
       // every verdict is owed a mark until the mark reaches the hold, and the stop's verdict is
       // owed the mark of the slice end
-      assert (32'(u_core.u_hold.ahead_r) + 32'(u_core.u_emit.bits_valid_r)
+      `HOLD_FACT(
+          32'(u_core.u_hold.ahead_r) + 32'(u_core.u_emit.bits_valid_r)
           == 32'(marks) + 32'(stop_done_r && !end_queued_r));
-      assert (!u_core.u_emit.bits_valid_r || (u_core.u_emit.desc_valid_r
+      `HOLD_FACT(
+          !u_core.u_emit.bits_valid_r || (u_core.u_emit.desc_valid_r
           && (u_core.u_emit.desc_r.kind == DESC_BITS)));
 
       // descriptor credit, FIFO and packer
-      assert (32'(u_core.u_desc_fifo.count_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(
-          u_core.u_low.valid_r
-      )) + 32'(u_core.u_emit.desc_valid_r) <= 4);
-      assert (32'(u_core.u_desc_fifo.wr_ptr_r) == (32'(u_core.u_desc_fifo.rd_ptr_r)
+      `HOLD_FACT(32'(u_core.u_desc_fifo.count_r) + 32'(u_core.u_merge.seg_valid_r) + 32'($countones(
+                 u_core.u_low.valid_r)) + 32'(u_core.u_emit.desc_valid_r) <= 4);
+      `HOLD_FACT(
+          32'(u_core.u_desc_fifo.wr_ptr_r) == (32'(u_core.u_desc_fifo.rd_ptr_r)
           + 32'(u_core.u_desc_fifo.count_r)) % 4);
       if (u_core.u_pack.end_marked_r) begin
-        assert ((u_core.u_desc_fifo.count_r != '0) && (queued[0].kind == DESC_END));
+        `HOLD_FACT((u_core.u_desc_fifo.count_r != '0) && (queued[0].kind == DESC_END));
       end
 
       // A macroblock in progress holds no more uncommitted words than the data items it has
       // given, and those are fewer than the items of the slice, so the hold takes the next one.
-      assert (words_ok);
-      assert (32'(mb_data_r) <= MB_ROOM);
-      assert ((mb_data_r == '0) || (32'(mb_data_r) < 32'(made_r)));
+      `HOLD_FACT(words_ok);
+      `HOLD_FACT(32'(mb_data_r) <= MB_ROOM);
+      `HOLD_FACT((mb_data_r == '0) || (32'(mb_data_r) < 32'(made_r)));
       if (u_core.u_hold.ahead_r == '0) begin
-        assert (32'(uncommitted) + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA))
+        `HOLD_FACT(
+            32'(uncommitted) + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA))
             <= 32'(mb_data_r));
       end
 
       // data without a verdict has the end of its macroblock still to come
       if (u_core.u_pack.end_marked_r || end_left
           || (u_core.item_valid_r && (u_core.item_r.kind == OUT_MB_MARK))) begin
-        assert (mb_data_r == '0);
+        `HOLD_FACT(mb_data_r == '0);
       end
       if (open_data) begin
-        assert (verdict_ahead || (stop_done_r && end_unmarked));
+        `HOLD_FACT(verdict_ahead || (stop_done_r && end_unmarked));
       end
       if (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_BINS)
           && !u_core.u_merge.seg_r.mb_end) begin
-        assert (phase == PHASE_BINS);
+        `HOLD_FACT(phase == PHASE_BINS);
       end
       for (int stage = 0; stage < 5; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_BINS)
@@ -692,12 +727,13 @@ module fv_cabac_join_hold
             later_end |= u_core.u_low.valid_r[newer]
                 && (u_core.u_low.info_r[newer].kind == SEG_BINS) && u_core.u_low.info_r[newer].mb_end;
           end
-          assert (later_end);
+          `HOLD_FACT(later_end);
         end
       end
 
       // the first half has nothing to do
-      assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
+      `HOLD_FACT(
+          (u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
           && (u_core.coded_count == '0) && !u_core.u_front.bin_valid_r
           && (u_core.u_hpc.fill_r == '0) && !u_core.u_hpc.out_valid_r && !u_core.u_hpc.init_r);
     end
@@ -709,27 +745,27 @@ module fv_cabac_join_hold
       // every item once, in the packer's order and unchanged
 `ifndef JOIN_PROGRESS
       if (made) begin
-        assert (item.data[0][4:0] == made_r);
+        `HOLD_FACT(item.data[0][4:0] == made_r);
       end
       if (take) begin
-        assert (taken_r != made_r);
-        assert (out_item.data[0][4:0] == taken_r);
-        assert (out_item.kind == kind_r[taken_r]);
-        assert (out_item.count == count_r[taken_r]);
+        `HOLD_FACT(taken_r != made_r);
+        `HOLD_FACT(out_item.data[0][4:0] == taken_r);
+        `HOLD_FACT(out_item.kind == kind_r[taken_r]);
+        `HOLD_FACT(out_item.count == count_r[taken_r]);
         if (out_item.kind != OUT_DATA) begin
-          assert (out_item.bin_count[4:0] == bins_r[taken_r]);
+          `HOLD_FACT(out_item.bin_count[4:0] == bins_r[taken_r]);
         end
       end
       if (out_wait_r) begin
-        assert (out_valid && same_item);
+        `HOLD_FACT(out_valid && same_item);
       end
-      assert (!verdict_valid || !verdict_pcm);
+      `HOLD_FACT(!verdict_valid || !verdict_pcm);
 
       // the hold's own rules
-      assert (!u_core.u_hold.fifo_push || u_core.u_hold.fifo_ready);
-      assert (!(u_core.u_hold.direct && u_core.u_hold.read_pending_r));
-      assert (!u_core.u_hold.side_pop || u_core.u_hold.side_valid);
-      assert (!u_core.u_hold.write || (32'(u_core.u_hold.held_r) < HOLD_WORDS));
+      `HOLD_FACT(!u_core.u_hold.fifo_push || u_core.u_hold.fifo_ready);
+      `HOLD_FACT(!(u_core.u_hold.direct && u_core.u_hold.read_pending_r));
+      `HOLD_FACT(!u_core.u_hold.side_pop || u_core.u_hold.side_valid);
+      `HOLD_FACT(!u_core.u_hold.write || (32'(u_core.u_hold.held_r) < HOLD_WORDS));
 `endif
 
 `ifndef JOIN_SAFETY

@@ -3,7 +3,9 @@
 // start, a data item or a mark with zero to two bytes, the last mark and the slice end) and
 // numbers them in their data, so that the order they leave alr_cabac in can be checked. The
 // byte counts and the cycles it waits are left to the solver through i_choice, which alr_cabac
-// does not connect.
+// does not connect. A descriptor of bits may also take more than one step, as a descriptor of
+// more than 16 bits does in the packer. Each earlier step gives a data item of two bytes, and a
+// slice has at most EXTRA_STEPS of them.
 module alr_cabac_pack
   import alr_pkg::*;
   import alr_cabac_pkg::*;
@@ -23,11 +25,15 @@ module alr_cabac_pack
 
     output logic o_busy,
 
-    input logic [2:0] i_choice
+    input logic [3:0] i_choice
 );
+
+  localparam int unsigned EXTRA_STEPS = 4;
 
   logic            end_marked_r;
   logic      [7:0] number_r;
+  logic      [2:0] extra_r;
+  logic            more;
   logic            step;
   logic            stall;
   logic      [1:0] bytes;
@@ -36,6 +42,7 @@ module alr_cabac_pack
   assign bytes = (i_choice[1:0] == 2'd3) ? 2'd2 : i_choice[1:0];
   assign stall = i_desc_valid && i_out_ready && i_choice[2];
   assign step  = i_desc_valid && i_out_ready && !i_choice[2];
+  assign more  = i_choice[3] && (32'(extra_r) < EXTRA_STEPS) && (i_desc.kind == DESC_BITS);
 
   always_comb begin
     item         = '0;
@@ -66,7 +73,11 @@ module alr_cabac_pack
         default: begin
           o_desc_pop = 1'b1;
           item.count = bytes;
-          if (i_desc.mark) begin
+          if (more) begin
+            o_desc_pop  = 1'b0;
+            item.count  = 2'd2;
+            o_out_valid = 1'b1;
+          end else if (i_desc.mark) begin
             item.kind      = OUT_MB_MARK;
             item.bin_count = i_desc.mark_bins;
             o_out_valid    = 1'b1;
@@ -82,7 +93,11 @@ module alr_cabac_pack
     if (!i_rst_n || i_flush) begin
       end_marked_r <= 1'b0;
       number_r     <= '0;
+      extra_r      <= '0;
     end else if (step) begin
+      if (more) begin
+        extra_r <= extra_r + 1'b1;
+      end
       if (i_desc.kind == DESC_END) begin
         end_marked_r <= !end_marked_r;
       end
