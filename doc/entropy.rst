@@ -689,13 +689,14 @@ packer's restore input and the alignment in front of I_PCM samples freely. The
 times are wall clock, from one run of each job on
 this tree with ``dv/bin/run_formal``. The jobs ``cabac_merge``, ``cabac_low``,
 ``cabac_low_tree``, ``cabac_low_serial``, ``cabac_low_place`` and ``cabac_low_run`` were timed
-while other work kept the machine's load average between 7 and 20 on its 8 cores (the present
-``cabac_merge`` with the tokens between 10 and 17, 64 s of process time), and
-``cabac_pack_bit`` in a run of every coder job two at a time at a load average between 13 and 19.
-In such a run at a load average of 34, ``cabac_pack_bit`` took 767 s. ``cabac_std_stream``,
+while other work kept the machine's load average between 7 and 20 on its 8 cores. The present
+``cabac_merge``, with its ``progress`` task, took 186 s of process time at a load average
+between 8 and 10, and the present ``cabac_pack_bit`` was timed alone at a load average of about
+17. In a run of every coder job two at a time at a load average of 34, an earlier form of
+``cabac_pack_bit`` took 767 s. ``cabac_std_stream``,
 ``cabac_stream_segment``, ``cabac_emit_stream`` and ``cabac_low_product`` were timed in one run
 of these four jobs, one at a time, at a load average between 16 and 20, and ``cabac_join``
-with three solver processes (``sby -j 3``) at a load average between 16 and 19.
+with three solver processes (``sby -j 3``) at a load average between 10 and 13.
 
 ======================================= =============================================== ==========
 Job                                     Property, engine and depth                      Result
@@ -705,7 +706,7 @@ Job                                     Property, engine and depth              
                                         slice and below 2^33 - 8. Induction of depth 2
                                         and a bounded check of depth 20, smtbmc yices
 ``cabac/cabac_merge``                   ``alr_cabac_merge`` with any groups of results  proved,
-                                        and slice tokens, any bypass groups and any     105 s
+                                        and slice tokens, any bypass groups and any     131 s
                                         credit. Every bypass bin leaves in stream
                                         order, a regular bin leaves only after the
                                         bypass bins of the bin before it, the bins of a
@@ -718,7 +719,13 @@ Job                                     Property, engine and depth              
                                         and I_PCM fields, without bins, once the group
                                         before it is out, and every group or token
                                         leaves the coded FIFO with its last segment.
-                                        Induction of depth 1, smtbmc bitwuzla
+                                        The ``progress`` task adds that a head that
+                                        has the credit and does not owe a bypass run
+                                        with an empty buffer issues, that every
+                                        segment takes at least one bin of the head's
+                                        work and that the head leaves with its last
+                                        bin. Induction of depth 1 in two tasks, smtbmc
+                                        bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
                                         the rules below. The terms stage holds the      15 s
                                         addends, run products and positions of its
@@ -768,16 +775,18 @@ Job                                     Property, engine and depth              
                                         events of the slice. Induction of depth 6 and
                                         a bounded check of depth 40, smtbmc yices
 ``cabac/cabac_pack_bit``                ``alr_cabac_pack`` with any descriptors, any    proved,
-                                        stalls of its output, any alignment and any     277 s
+                                        stalls of its output, any alignment and any     186 s
                                         restore between descriptors. One bit of the
                                         slice, at a place chosen freely, leaves in that
                                         place in the bytes with its value, or as a 0 of
                                         the padding after the last bit or in front of
                                         an aligned descriptor, and the slice ends on a
                                         byte boundary less than 8 bits after its last
-                                        bit. Runs of fewer than 1,000 bits and slices
-                                        of fewer than 3,000 bits. Induction of depth 2,
-                                        smtbmc bitwuzla
+                                        bit. A step that does not finish a descriptor
+                                        takes 16 of its bits and gives a data item of
+                                        two bytes. Runs of fewer than 1,000 bits and
+                                        slices of fewer than 3,000 bits. Induction of
+                                        depth 2, smtbmc bitwuzla
 ``cabac/cabac_low_product``             Every run product of the terms stage, range     proved,
                                         times bins, equals the sum of its partial       7 s
                                         products, that sum moved up by any place from 0
@@ -806,7 +815,7 @@ Job                                     Property, engine and depth              
                                         has the value of the stream's bit. Induction of
                                         depth 1 in two tasks, smtbmc bitwuzla
 ``cabac/cabac_join``                    The glue of ``alr_cabac`` over stand-ins of     proved,
-                                        the proved stages: the FIFO, the path to the    279 s
+                                        the proved stages: the FIFO, the path to the    449 s
                                         merge and progress to it within 93 cycles, the
                                         path to the packer with one freely chosen bit
                                         and the bit count, the path through the hold,

@@ -1101,21 +1101,22 @@ into the parts below, and the table gives the state of each.
      - passes at depth 24, in ``make formal``
    * - c
      - From the merge to the output, every item of the slice has left and the coder is idle
-       within 284 cycles with up to 4 stall cycles, with a hold of 16 words, which has room for
+       within 308 cycles with up to 4 stall cycles, with a hold of 16 words, which has room for
        the data of every macroblock of the slice
-     - ``cabac_join/hold_rank``
+     - ``cabac_join/hold_facts``, ``hold_rank``
      - proved by induction, in ``make formal``
 
 The job under ``dv/formal/cabac/open`` (``front_bound``, the tighter bound to the merge) is not
 part of ``make formal``, because it is not finished. Progress from the two channels to the merge
 is proved in ``make formal`` by the rank tasks ``front_count``, ``front_move`` and
 ``front_rank`` (see Join of the stages). Progress through the hold is proved in ``make formal``
-by ``hold_rank`` with smtbmc bitwuzla and induction of depth 1, so its bound does not depend on
-a search depth. The bound of 284 cycles comes from a rank and is loose, because the rank counts
-the moves of one cycle one after another. The task builds the hold with 16 words and puts no
-rule on the data items of a macroblock. Its invariants show that the data items of the
-macroblock in progress are fewer than the items of the slice, at most 14 for 12 bins, so the
-hold always has room for the next one. With the 4-word hold of the other tasks it needed the
+by ``hold_facts`` and ``hold_rank`` with smtbmc bitwuzla and induction of depth 1, so its bound
+does not depend on a search depth. The bound of 308 cycles comes from a rank and is loose,
+because the rank counts the moves of one cycle one after another. The tasks build the hold with
+16 words and put no rule on the data items of a macroblock. Their invariants show that the data
+items of the macroblock in progress are fewer than the items of the slice, so they never
+outnumber the 16 words and the hold always has room for the next one. With the 4-word hold of
+the other tasks, ``hold_rank`` needed the
 input rule that a macroblock gives at most 4 data items before its verdict, which a slice of 12
 bins breaks (one macroblock of 12 segments of one bin gives up to 11). Progress through the merge
 itself is proved by the ``progress`` task of ``cabac_merge`` (see Progress through the merge).
@@ -1288,7 +1289,9 @@ repeated or moved by the glue changes a bit of the stream that the harness follo
      - ``cabac_pack_bit``
    * - ``fv_cabac_join_pack_out``
      - packer
-     - The items the packer gives for each descriptor, numbered, with free byte counts and waits
+     - The items the packer gives for each descriptor, numbered, with free byte counts and waits.
+       Up to 4 times a slice a descriptor of bits takes a further step, which gives a data item
+       of two bytes, as a descriptor of more than 16 bits does in the packer
      - ``cabac_pack_bit``
 
 The job ``cabac_join`` has these tasks. The safety tasks are proved by induction of depth 1
@@ -1337,22 +1340,30 @@ that the data does not enter it.
        output FIFO, the word read from the hold RAM, the words in the RAM (with the side FIFO for
        flag words) and the item register hold the items in order, and the hold's own rules (no
        output FIFO overrun, one push per cycle, a side item for every flag word) hold.
+   * - ``hold_facts``
+     - The same harness with a hold of 16 words, and the invariants of the rank argument below
+       without the rank itself.
    * - ``hold_rank``
-     - The same harness with a rank of the work left from the merge to the output, below. The
-       rank falls in every cycle without a stall until the slice end has left and the coder is
-       idle, which bounds the slice at 284 cycles with up to 4 stall cycles.
+     - The same build with the invariants of ``hold_facts`` assumed and a rank of the work left
+       from the merge to the output. The rank falls in every cycle without a stall until the
+       slice end has left and the coder is idle, which bounds the slice at 308 cycles with up to
+       4 stall cycles.
 
 The harnesses build ``alr_cabac`` with 8 contexts, input FIFOs of depth 2, a descriptor FIFO of
-depth 4 and a hold of 4 words (16 words in ``hold_rank``), so that full FIFOs and a full hold are
-reached in few cycles.
+depth 4 and a hold of 4 words (16 words in ``hold_facts`` and ``hold_rank``), so that full FIFOs
+and a full hold are reached in few cycles.
 Without the rank tasks the whole job passed in 2 min 14 s of wall time and 2 min 59 s of process
 time with two solver processes (``sby -j 2``), at a load average of about 12 on the 8-core
 machine. With ``hold_rank`` alone added it passed in 4 min 19 s of wall time and 5 min 41 s of
 process time with three solver processes (``sby -j 3``), at a load average between 16 and 19, of
 which ``hold_rank`` took 243 s. With ``front_count``, ``front_move`` and ``front_rank`` alone
 added it passed in 4 min 39 s of wall time with ``sby -j 3`` at a load average between 17 and
-19, and those three tasks took 73 s, 69 s and 142 s of process time. ``make formal`` starts
-every task of the job at once. Copies of the RTL
+19, and those three tasks took 73 s, 69 s and 142 s of process time. In its present form, with
+the 16-word hold, the further steps of the packer stand-in and ``hold_facts``, the whole job
+passed in 7 min 29 s of wall time and 12 min 6 s of process time with ``sby -j 3`` at a load
+average between 10 and 13. ``hold_rank`` set the wall time, at 448 s, and ``hold_facts`` took
+263 s. Run alone, ``hold_rank`` took 359 s, and 429 s before its invariants were moved to
+``hold_facts``. ``make formal`` starts every task of the job at once. Copies of the RTL
 with the token rule without the range coder's idle flag, with the credit compare ``<=`` in place
 of ``<``, and with the hold's direct path taken while the RAM holds words each fail their task.
 
@@ -1363,9 +1374,9 @@ bit in the bytes, ``hold`` passes the items to the output in order, and the FIFO
 FIFO on the way. The bit of the stream and the bit count are compared at the packer, where the
 stream is still in bits. ``cabac_merge`` passes the slice tokens between the groups in their
 place with their content, for any stalls. No abort or I_PCM segment enters these slices. Progress is
-proved in ``make formal`` from the two channels to the merge (``front_rank``), from the merge's
-stand-in to the packer (``desc_bound``) and on to the output (``hold_rank``), but not through the
-merge itself.
+proved in ``make formal`` from the two channels to the merge (``front_rank``), through the merge
+(``cabac_merge``, ``progress``), from the merge's stand-in to the packer (``desc_bound``) and on
+to the output (``hold_rank``). How these meet is described under Composition for 12 bins.
 
 Progress up to the merge is proved by induction of a rank. Each entry of the slice counts the
 stage it has reached (1 in the regular FIFO, 2 in the front, 3 in the queue and 4 in the result
@@ -1472,10 +1483,15 @@ bitwuzla. Every token of the slice (the slice start, up to 12 segments and the s
 the moves it still has to make: 20 before the merge issues it, one less at each of the seven
 register stages to the descriptor FIFO, 12 in that FIFO (6 for the slice end once its mark is
 made), 5 as an item in the item register, 4 as an uncommitted word of the hold, 3 as a
-committed one, 2 while it is read and 1 in the output FIFO. The rank is 280 at the start and
-falls by at least 1 in every cycle without a stall, so with up to 4 stall cycles the coder is
-idle with every item out by cycle 284. The bound is loose because the moves of one cycle are
-counted one after another. The induction holds with the invariants of ``hold`` and these:
+committed one, 2 while it is read and 1 in the output FIFO. Each of the 4 further steps that
+the packer stand-in may still take on a descriptor counts 6, because such a step makes an item
+of weight 5. The rank is 304 at the start and falls by at least 1 in every cycle without a stall
+until the tokens weigh nothing, so with up to 4 stall cycles the coder is idle with every item
+out by cycle 308. The bound is loose because the moves of one cycle are counted one
+after another. ``hold_facts`` proves the invariants of ``hold`` and the ones below on the 16-word
+build, and ``hold_rank`` assumes them and proves only the rank. The assumption is sound for the
+same reason as in the rank tasks of the front: both tasks read the same design, harness and input
+rules from the same reset. The invariants are:
 
 * the merge stand-in issues the slice start first, the segment with the stop as the last of
   the bins and the slice end last, and each is in one place on the way to the output,
@@ -1487,13 +1503,15 @@ counted one after another. The induction holds with the invariants of ``hold`` a
 * the words from the commit address on are data, and while no verdict is ahead they are no
   more than the data items of the macroblock in progress, whose end is still in front of the
   emit stage,
-* the data items of the macroblock in progress are fewer than the items made, and the items
-  made and still to come are at most the bins issued plus 3, so a slice of 12 bins gives a
-  macroblock at most 14 data items and the 16-word hold never refuses one,
+* the data items of the macroblock in progress are fewer than the items made and at most 16,
+  and the items made and still to come are at most the bins issued plus 3 plus the further
+  steps of the packer taken so far,
 * the items made are fewer than the 32 numbers of the harness, and the first half of the coder
   has nothing to do.
 
 A copy of the hold that refuses an item once three words are in use fails the induction step.
+This was run with the 16-word hold before the rank was split from its invariants and before the
+packer stand-in took further steps, and it failed the first rank assertion.
 
 Progress through the merge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1517,9 +1535,10 @@ at most 256 (4 regular bins with runs of 63), and the groups and tokens of a sli
 together have a work of 14. The harness assumes that a head is blocked for fewer than 65,535
 cycles, so that its counters do not wrap. The task is an induction of depth 1 with smtbmc
 bitwuzla that keeps the invariants of ``order``. It passed in 234 s of wall time and 163 s of
-process time run alone at a load average of 24. A copy of the merge that issues with a run owed
-only when none is owed, ignoring the bins in its buffer, fails the first assertion at step 2 of
-a bounded check.
+process time run alone at a load average of 24, and the whole job, both tasks side by side, in
+131 s of wall time at a load average between 8 and 10. A copy of the merge that issues with a
+run owed only when none is owed, ignoring the bins in its buffer, fails the first assertion at
+step 2 of a bounded check.
 
 Composition for 12 bins
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1533,8 +1552,7 @@ in order, for any number of groups and so for every mix of regular, bypass and t
 Part b gives the bits of the standard's encoder for any sequence of such segments, and the
 packer proof places them in the bytes. Part c shows that the glue hands each part the bins,
 results, segments, descriptors and items in the order that its proof assumes, and that the slice
-ends. Each assumption of a job is asserted by the job named in the table below, on the same
-signals from the same reset.
+ends. The table names, for every assumption of a job, the job or the fact that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -1555,7 +1573,8 @@ signals from the same reset.
      - ``cabac_merge/order``
    * - ``cabac_std_stream``
      - Every regular bin has an rLPS of at least 4 that leaves at least 128 for the MPS
-     - ``cabac_hpc_update`` (the one-bin procedure with Table 9-44)
+     - ``cabac_hpc_update`` (stage 2 takes rLPS from Table 9-44, every entry of which meets
+       the rule)
    * - ``cabac_stream_segment``
      - The chunk of every bin keeps the carry rules, and a segment holds up to 4 regular or
        terminate bins and up to 8 bypass bins, ended by a terminate bin of value 1
@@ -1572,13 +1591,16 @@ signals from the same reset.
    * - ``cabac_join/front`` and its rank tasks
      - Stages 1 and 2 behave as ``fv_cabac_join_hpc``
      - ``cabac_hpc_contexts``, ``cabac_hpc_update``
-   * - ``cabac_join/desc``, ``desc_bound``, ``hold``, ``hold_rank``
+   * - ``cabac_join/desc``, ``desc_bound``, ``hold``, ``hold_facts``, ``hold_rank``
      - Segments as ``fv_cabac_join_merge_out`` issues them, and the low update and emit stage
        as their stand-ins
      - ``cabac_merge/order``, ``cabac_low``, ``cabac_emit_stream``
-   * - ``cabac_join/hold``, ``hold_rank``
-     - The packer gives one item of 0 to 2 bytes, or none, for each descriptor
-     - not proved, see below
+   * - ``cabac_join/hold``, ``hold_facts``, ``hold_rank``
+     - The packer gives one item of 0 to 2 bytes, or none, at the last step of each descriptor,
+       and a data item of 2 bytes at each earlier step, of which a slice has at most 4
+     - ``cabac_pack_bit`` asserts that a step that does not finish a descriptor takes 16 of its
+       bits and gives a data item of 2 bytes, and a slice of 12 bins has at most 76 bits, so
+       it has at most 4 such steps
    * - ``cabac_join/front_rank``, ``desc_bound``, ``hold_rank``
      - At most 4 stall cycles of the stand-ins of the merge and the packer
      - not proved for the real merge and packer, see below
@@ -1589,24 +1611,21 @@ any stalls, and no search depth limits it. The slice of 12 bins enters as the sl
 stream proofs (fewer than 4,000 renormalization events against at most 76), and as the ranks of
 the progress tasks. The progress bounds for 12 bins are 93 cycles to the merge, W cycles plus
 the blocked cycles for each head in the merge (14 issues for the whole slice), 42 cycles from the
-merge's stand-in to the packer (bounded check of depth 44) and 284 cycles to the output, each
+merge's stand-in to the packer (bounded check of depth 44) and 308 cycles to the output, each
 with at most 4 stall cycles of the stand-ins.
 
-The miter is not met in ``make formal``, because two assumptions of part c are not proved:
-
-* ``fv_cabac_join_pack_out`` gives one item for each descriptor. ``alr_cabac_pack`` takes at most
-  16 bits of a descriptor in a cycle and gives an item in each of those cycles, so a descriptor
-  of more than 16 bits (a segment of three regular bins with 6 shifts each, or a long run of 1s)
-  gives two or more items and holds the descriptor FIFO meanwhile. ``hold`` and ``hold_rank``
-  do not cover such descriptors.
-* The progress bounds of the three rank tasks and of ``desc_bound`` are proved for at most 4
-  stall cycles of the stand-ins. The real merge takes several cycles for a group with several
-  segments and waits for bypass bins and the credit, and the real packer takes several cycles
-  for a long descriptor, so those stall counts are not shown for the real stages. That the
-  slice ends in the whole coder is argued from the per-cycle statements of ``front_move``,
-  ``cabac_merge/progress`` and ``hold_rank``, and is not proved. The assumption of
-  ``cabac_merge/progress`` that a head is blocked for fewer than 65,535 cycles rests on the same
-  argument.
+The miter is not met in ``make formal``, because one assumption of part c is not proved. The
+progress bounds of the three rank tasks and of ``desc_bound`` hold for at most 4 stall cycles of
+the stand-ins of the merge and the packer. The real merge spends a cycle on every segment of a
+group after the first, waits for bypass bins and for the credit, and the packer spends up to 4
+further steps on long descriptors, which ``fv_cabac_join_pack_in`` counts as stalls. These stall
+counts are not shown for the real stages, and the credit and the front wait on each other, so
+the bounds of the halves do not add up to a bound of the coder. That the slice ends in the whole
+coder is argued from the statements per cycle of ``front_move``, ``cabac_merge/progress`` and
+``hold_rank``, and is not proved. The assumption of ``cabac_merge/progress`` that a head is
+blocked for fewer than 65,535 cycles rests on the same argument. For a slice that ends, the
+order, the content and the bits of the output follow from the jobs in the table, from the same
+contexts at the slice start. The context initialization is covered by simulation only.
 
 The one-job miter under ``dv/formal/cabac/open`` does not finish (see Entropy coder and
 bitstream writer, Coder miter), and the Verilator run of ``cabac_miter`` is a simulation.
