@@ -1511,7 +1511,10 @@ rules from the same reset. The invariants are:
 
 A copy of the hold that refuses an item once three words are in use fails the induction step.
 This was run with the 16-word hold before the rank was split from its invariants and before the
-packer stand-in took further steps, and it failed the first rank assertion.
+packer stand-in took further steps, and it failed the first rank assertion. A cover run of the
+16-word build with the further steps (smtbmc yices, once, outside ``make formal``) reached the end
+of a slice after all 4 further steps at step 19, so those steps are not excluded by the input
+rules.
 
 Progress through the merge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
