@@ -1623,7 +1623,11 @@ the stand-ins of the merge and the packer. The real merge spends a cycle on ever
 group after the first, waits for bypass bins and for the credit, and the packer spends up to 4
 further steps on long descriptors, which ``fv_cabac_join_pack_in`` counts as stalls. These stall
 counts are not shown for the real stages, and the credit and the front wait on each other, so
-the bounds of the halves do not add up to a bound of the coder. That the slice ends in the whole
+the bounds of the halves do not add up to a bound of the coder. Run once outside ``make formal``
+with up to 160 stall cycles in ``front_count``, ``front_move`` and ``front_rank`` (the merge has
+the slice by cycle 249) and up to 200 in ``hold_facts`` and ``hold_rank`` (the coder is idle by
+cycle 504), the tasks pass as well, so the rank arguments do not rest on the small stall count.
+``hold_rank`` took 306 s of that run. That the slice ends in the whole
 coder is argued from the statements per cycle of ``front_move``, ``cabac_merge/progress`` and
 ``hold_rank``, and is not proved. The assumption of ``cabac_merge/progress`` that a head is
 blocked for fewer than 65,535 cycles rests on the same argument. For a slice that ends, the
