@@ -216,19 +216,19 @@ its reason.
   macroblock wide under target-bits rate control, macroblock r then gets its QP only once
   macroblock r - 1 has reached the coder.
 - The 12-bin miter of the four-bin coder against the one-bin coder is not met, so the first
-  proof of the requirements is unmet. It is split into three parts (`doc/verification.rst`,
-  Coder miter). Stages 1 and 2 against the standard's procedure bin by bin (part a) and the
-  low update, the emit stage and the packer against the standard's low register, outstanding
-  count and PutBit through a stream model (part b) are proved by induction in `make formal`.
-  Of the glue between the stages (part c, `cabac_join`), order and content through the FIFOs,
-  the front, the descriptor FIFO and the hold are proved by induction and the slice is shown to
-  reach the packer within 42 cycles. The merge's handling of slice tokens is not proved,
-  progress up to the merge is proved only outside `make formal` (`open/cabac_join`
-  `front_rank`, 674 s), and progress through the hold is not shown (`hold_bound` undecided).
-  The part b proofs leave out aborts and I_PCM samples and assume slices of fewer than 4,000
-  renormalization events. A Verilator run of the miter harness on 4,000 random slices
-  (`cabac_miter.default`) matches, and the context initialization is covered by simulation
-  only.
+  proof of the requirements is unmet (`doc/verification.rst`, Coder miter, Composition for 12
+  bins). Parts a and b and the order and content of part c are proved by induction in `make
+  formal`, as are progress through the merge (`cabac_merge` `progress`) and through a 16-word
+  hold for every 12-bin slice, including packer steps on long descriptors (`cabac_join`
+  `hold_facts` and `hold_rank`, 308 cycles). The progress bounds (93 cycles to the merge, 42 to
+  the packer, 308 to the output) hold for at most 4 stall cycles of the stand-ins of the merge
+  and packer, which the real stages exceed, so that the whole coder ends every slice is argued,
+  not proved. The tighter bound of 34 cycles to the merge (`open/cabac_join` `front_bound`) is
+  undecided. Aborts and I_PCM samples, which a 12-bin slice never has, are left out of part b,
+  and the context initialization is covered by simulation only. A Verilator run of the miter
+  harness on 4,000 random slices (`cabac_miter.default`) matches. `cabac_join` takes 7 min 29 s
+  of wall time with `sby -j 3` at a load average of 10 to 13, of which `hold_rank` takes 6 to 7
+  minutes.
 - The output hold of `alr_cabac` fills all 2,048 words only when an outstanding run of thousands
   of bits becomes final. `cabac.hold_full` reaches that state with every word committed and with
   255 words not committed, then resumes the output bit exact. On a copy with the hold pointers
