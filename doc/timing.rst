@@ -102,69 +102,85 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` was last run on the RTL with the byte cap, the reconstruction of
-every candidate and the stage 3 hold of ``alr_cabac``, but before the macroblock size limit (the
-coder's abort, output hold and I_PCM path, the reconstruction store of ``alr_se`` and the
-reconstruction rows of ``alr_rec`` and ``alr_chroma``) was added. The memory of the flow was
-capped at 15 GB by ``prlimit --as`` and the run was at nice level 5 on a shared eight-core
-machine under a load of about 10. Synthesis took 2 hours 46 minutes, most of it the mapping by
-ABC, which handles the kept modules one at a time, and the timing report 4 minutes. The
-peak memory of this run was not recorded (5.4 GB on the run before).
+``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was last run on the RTL
+with the restarting loop, the macroblock size limit, the coder's first-group snapshot, the write
+data queue of ``alr_nal_axi`` and the wider hold pointers of ``alr_cabac_hold``. It predates
+three later changes: the input paths of ``alr_nal_axi`` and ``alr_fetch_axi`` to ``o_busy`` were
+cut, the abort of ``alr_nal_beat`` moved from its ready to its take, and the idle flags of the
+units were registered in front of STATUS.BUSY in ``alr_regs`` (below). The memory of the flow
+was capped at 16 GB by ``prlimit --as`` and the run was at nice level 5 on the shared eight-core
+machine under a load of 10 to 20. Synthesis took 2 hours 9 minutes, most of it the mapping by
+ABC, which handles the kept modules one at a time, and the timing report a few minutes. The peak
+memory was not recorded (about 5.5 GB seen during the mapping).
 
 ======================================= ==============================
 Figure                                  Value
 ======================================= ==============================
-Cells, macros included                  1,651,791
-Area                                    346,679 µm²
+Cells, macros included                  1,772,047
+Area                                    364,835 µm²
 ``fakeram_256x128``                     98
-``fakeram7_256x32``                     2
+``fakeram7_256x32``                     10
 Clock gates (``ICGx1_ASAP7_75t_R``)     10
 ======================================= ==============================
 
-Every endpoint meets the period. The worst setup slack is +141.0 ps, on the stage 2 range loop
-of ``alr_cabac``. For a unit whose own module is small enough to be flattened (``alr_cd``,
-``alr_fetch``, ``alr_nbr`` and ``alr_se``), the report lists its kept submodules, and the table
-gives the worst of them.
+One endpoint misses the period. The output ``o_prdata[13]`` has -63.4 ps. Bit 13 of STATUS is
+BUSY, which the read multiplexer of ``alr_regs`` formed from the idle flags of the units, and
+the idle flag of ``alr_cabac`` comes from the descriptor state of its emit stage
+(``u_cabac/u_emit/desc_final_r[0]``) through an AND of five terms. With 30% of the period as
+the output delay, the path arrives at 1,336.6 ps against 1,273.2 ps. ``alr_regs`` now registers
+the AND of the idle flags before the status read, so the read data leaves from registers of
+``alr_regs`` only. A unit leaves idle only for a job that is already pending, so the cycle of
+delay never shows BUSY low while work is in the block. The whole design has not been
+synthesized again since this change (``alr_regs`` alone, see Units alone). Every other
+endpoint meets the period, and the next worst is +21.0 ps in ``alr_rec``.
+
+For a unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``,
+``alr_nbr`` and ``alr_se``), the report lists its kept submodules, and the table gives the worst
+of them.
 
 ============== ============ ===================================================================
 Unit           Worst setup  Worst path
                slack (ps)
 ============== ============ ===================================================================
-``alr_cabac``  +141.0       stage 2 range loop, ``u_hpc.u_range`` lane 0 ``unit_in[6]`` to
-                            ``o_results``
-``alr_rec``    +146.8       ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/prod_r``
-``alr_chroma`` +171.5       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
-``alr_top``    +177.5       ``u_regs/size_mbs_r[2]`` to the output ``o_pslverr``
-``alr_regs``   +280.1       ``u_regs/size_mbs_r[2]`` to ``u_regs/u_queue/o_jobs``
-``alr_fetch``  +290.0       ``u_fetch.u_rowbuf/s2_valid_r[0]`` to a row buffer macro address
-``alr_se``     +307.1       ``u_se.u_read/b_step_r`` to ``u_se.u_prep/one_attr_r``
-``alr_fd``     +325.2       ``u_rec/out_meta_r`` to ``u_fd/o_blk``
-``alr_rc``     +483.7       ``u_rc/cap4_bytes_r`` to ``u_rc/cap5_bound_bins_r``
-``alr_cd``     +647.5       to ``u_cd.u_load/request_line_r[3]``
-``alr_nal``    +754.9       to ``u_nal/u_frame_fifo.o_count[2]``
-``alr_nbr``    +766.0       ``u_fd/u_fetch/nbr_issued_r[0]`` to ``u_nbr.u_luma/u_ram/read_bank_r``
+``alr_top``    -63.4        ``u_cabac/u_emit/desc_final_r[0]`` to the output ``o_prdata[13]``
+``alr_rec``    +21.0        ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/o_deq[179]``
+``alr_fd``     +47.8        ``u_rec/meta_r[1349]`` to ``u_fd/o_blk[541]``
+``alr_chroma`` +95.7        ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
+``alr_regs``   +129.6       ``i_pwdata[0]`` to ``u_regs/value_ok_r``
+``alr_cabac``  +193.3       stage 2 range loop, ``u_hpc.u_range`` lane 0 ``unit_in[6]`` to
+                            ``unit_in[7]``
+``alr_se``     +240.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_fetch``  +289.8       ``u_fetch.u_rowbuf/s2_valid_r[0]`` to a row buffer macro address
+``alr_cd``     +471.8       to ``u_cd.u_load/request_line_r[3]``
+``alr_rc``     +488.8       ``u_cabac/u_emit/desc_final_r[0]`` to ``u_rc/row_sum_r[31]``
+``alr_nal``    +687.4       ``u_cabac/u_hold`` to ``u_nal/mbs_term_r[23]``
+``alr_nbr``    +761.6       to ``u_nbr.u_luma/u_ram/read_bank_r``
 ============== ============ ===================================================================
 
-The clock gates sit in ``alr_top`` itself, whose worst endpoint has +177.5 ps, so every path into
-a gate enable, from one unit's valid or ready into another unit's gate included, meets the period
-with at least that slack.
+The clock gates sit in ``alr_top`` itself. A second OpenSTA run on the same netlist, which
+sorted the slack of every endpoint into gate enable pins and ports, gives +334.6 ps at the worst
+gate enable (``g_gate[5]``), so every path into a gate
+enable, from one unit's valid or ready into another unit's gate included, meets the period with
+at least that slack. The worst output after ``o_prdata[13]`` is ``o_pslverr`` at +269.2 ps.
 
 ==== ============ ================================================ ==============================================
 Rank Slack (ps)   Startpoint                                       Endpoint
 ==== ============ ================================================ ==============================================
-1    +141.0       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   ``u_cabac/u_hpc.u_range/o_results[94]``
-2    +141.0       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   ``u_cabac/u_hpc.u_range/o_results[95]``
-3    +141.4       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[5]``
-4    +146.8       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/prod_r[0][502]``
-5    +149.8       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   ``u_cabac/u_hpc.u_range/o_results[97]``
-6    +152.0       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[7]``
-7    +153.3       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[1]``
-8    +153.7       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   lane 0 ``unit_in[6]``
-9    +155.9       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/prod_r[1][670]``
-10   +159.1       ``u_cabac/u_hpc.u_range`` lane 0 ``unit_in[6]``   ``u_cabac/u_hpc.u_range/o_results[93]``
+1    -63.4        ``u_cabac/u_emit/desc_final_r[0]``                the output ``o_prdata[13]``
+2    +21.0        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[179]``
+3    +25.6        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[575]``
+4    +34.1        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[573]``
+5    +47.8        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[541]``
+6    +47.8        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[542]``
+7    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[576]``
+8    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[577]``
+9    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[584]``
+10   +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[585]``
 ==== ============ ================================================ ==============================================
 
-The run before it, on the RTL before the byte cap, met the period with +108.4 ps in
+The run before it, on the RTL before the macroblock size limit, met the period with +141.0 ps in
+the stage 2 range loop of ``alr_cabac`` (1,651,791 cells, 346,679 µm²).
+An earlier run, on the RTL before the byte cap, met the period with +108.4 ps in
 ``alr_chroma``.
 The earlier run, on the RTL before the interlaced loop, missed the period by 74.5 ps in the
 quantizer and dequantizer scale selects of ``alr_rec``. The QP split ahead of the multiply fixed

@@ -71,6 +71,7 @@ module alr_regs
   logic                               value_ok_r;
   logic                               pready_nxt;
   logic                               pready_r;
+  logic                               units_idle_r;
   logic                               refused;
   logic                               write_ok;
   logic          [    APB_DATA_W-1:0] read_data;
@@ -456,6 +457,17 @@ module alr_regs
   assign pop_commit    = write_ok && (sel_r == SEL_REPORT_POP);
   assign abort_request = write_ok && (sel_r == SEL_CTRL) && i_pwdata[0];
 
+  // The idle flags of the units are registered before the status read, so that no path runs
+  // from the units' pipelines to o_prdata. A unit only leaves idle for a job that is already
+  // pending, so the cycle of delay never shows BUSY low with work in the block.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      units_idle_r <= 1'b1;
+    end else begin
+      units_idle_r <= &i_unit_idle;
+    end
+  end
+
   // read data
   always_comb begin
     status             = '0;
@@ -463,7 +475,7 @@ module alr_regs
     status.active      = queue_active;
     status.reports     = queue_reports;
     status.aborting    = flush;
-    status.busy        = queue_pending || flush || !(&i_unit_idle);
+    status.busy        = queue_pending || flush || !units_idle_r;
 
     report_info        = '0;
     report_info.valid  = head_valid;
