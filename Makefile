@@ -122,8 +122,8 @@ coverage: $(if $(wildcard dv/model/Makefile),model)
 	dv/bin/coverage $(UNIT_TESTS)
 
 # gate-level simulation of synthesized units in Icarus, one at a time
-# (dv/bin/gls also sets up se, rec, fd and top, which are not listed here)
-GLS_UNITS ?= regs nal rc nbr fetch cd cabac chroma
+# (dv/bin/gls also sets up top, which takes the netlist of a whole-design synthesis)
+GLS_UNITS ?= regs nal rc nbr fetch cd cabac chroma fd se rec
 
 .PHONY: gls
 gls:

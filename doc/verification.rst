@@ -1785,7 +1785,7 @@ Gate-level simulation
 
 ``make gls`` simulates the synthesized netlist of a unit in Icarus against the unit's own RTL
 test, outside CI. It prints the units of ``GLS_UNITS`` (``regs nal rc nbr fetch cd cabac
-chroma`` by default) and the units that have a setup in ``dv/bin/gls`` but are not in the list,
+chroma fd se rec`` by default) and the units that have a setup in ``dv/bin/gls`` but are not in the list,
 and runs these steps for each unit in its folder under ``build/gls/``:
 
 #. ``make synth SYN_UNIT=<unit>`` produces the ASAP7 netlist, with ``MAX_WIDTH`` 1920 for
@@ -1842,8 +1842,13 @@ cells can give X for an X input bit even where a known higher bit decides.
 A testbench that holds a second copy of the unit, one on a gated clock and one on the free
 clock (``tb_nal``, ``tb_nbr``, ``tb_fetch``, ``tb_cd``, ``tb_se`` and ``tb_chroma``), also binds
 the recorder to it, so the recorder writes only for the instance named in ``dv/bin/gls``. In
-``tb_cd``, ``tb_se``, ``tb_cabac`` and ``tb_rec`` that instance runs on a gated clock, and the
-recorder writes one vector for each edge of that clock, which is every edge the unit sees.
+``tb_cd``, ``tb_se``, ``tb_cabac``, ``tb_rec`` and ``tb_loop`` that instance runs on a gated
+clock, and the recorder writes one vector for each edge of that clock, which is every edge the
+unit sees.
+
+``alr_fd`` has no testbench of its own. It is recorded in the loop test (``tb_loop``, instance
+``u_fd``), which holds it together with ``alr_rec``, and its netlist is replayed alone against
+the vectors of its own ports. ``alr_rec`` is recorded in its own test (``tb_rec``).
 
 The memory models write on ``ce_in`` and ``we_in``, return the addressed word one cycle after a
 read, hold it while the macro is idle, and return X after a write cycle. An X on the address or
@@ -1932,6 +1937,19 @@ Each of these netlists therefore leaves reset from X with every control output k
        68 cycles while their valid is high, every bit of them in some of these cycles (see
        `X pessimism in alr_chroma`_). Both replays from random contents have every control and
        payload bit known and equal to the RTL in all 15,096 compared cycles.
+   * - ``alr_fd``
+     - 166,870
+     - ``loop.default``
+     - 400 of 17,955
+     - Pass. 1,211 of 1,212 output bits X before the first edge. No mismatch and no unknown
+       payload in 72 blocks taken by ``alr_rec``, 176 row buffer requests, 5 neighbour
+       requests and 8 info words.
+   * - ``alr_se``
+     - 516,256 (2 memory macros)
+     - ``se.default``
+     - 400 of 127,915
+     - Pass. 254 of 255 output bits X before the first edge. No mismatch and no unknown
+       payload in 346 regular and 112 bypass transfers.
 
 Icarus run time and peak memory of the replays above, measured while other builds and layouts
 kept the machine's eight cores at a load of 8 to 25:
@@ -1994,6 +2012,18 @@ kept the machine's eight cores at a load of 8 to 25:
      - 945 s
      - 771 MB
      - 16 cycles/s, and 584 s and 555 s with 825 MB for the two replays from random contents
+   * - ``alr_fd``
+     - 40 s
+     - 18 s
+     - 97 s
+     - 590 MB
+     - 4.1 cycles/s
+   * - ``alr_se``
+     - 181 s
+     - 102 s
+     - 319 s
+     - 1,753 MB
+     - 1.3 cycles/s
 
 X pessimism in alr_nal
 ~~~~~~~~~~~~~~~~~~~~~~
