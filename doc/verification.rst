@@ -1947,9 +1947,9 @@ Each of these netlists therefore leaves reset from X with every control output k
    * - ``alr_se``
      - 516,256 (2 memory macros)
      - ``se.default``
-     - 400 of 127,915
+     - 2,000 of 127,915
      - Pass. 254 of 255 output bits X before the first edge. No mismatch and no unknown
-       payload in 346 regular and 112 bypass transfers.
+       payload in 1,942 regular and 633 bypass transfers.
 
 Icarus run time and peak memory of the replays above, measured while other builds and layouts
 kept the machine's eight cores at a load of 8 to 25:
@@ -2019,11 +2019,11 @@ kept the machine's eight cores at a load of 8 to 25:
      - 590 MB
      - 4.1 cycles/s
    * - ``alr_se``
-     - 181 s
-     - 102 s
-     - 319 s
+     - 155 s
+     - 118 s
+     - 1,122 s
      - 1,753 MB
-     - 1.3 cycles/s
+     - 1.8 cycles/s
 
 X pessimism in alr_nal
 ~~~~~~~~~~~~~~~~~~~~~~
