@@ -1922,7 +1922,7 @@ Each of these netlists therefore leaves reset from X with every control output k
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 148,186 (8 memory macros)
+     - 148,448 (8 memory macros)
      - ``cabac.stall``
      - 21,102, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown
@@ -1940,10 +1940,10 @@ Each of these netlists therefore leaves reset from X with every control output k
    * - ``alr_fd``
      - 166,870
      - ``loop.default``
-     - 400 of 17,955
+     - 17,955, the whole case
      - Pass. 1,211 of 1,212 output bits X before the first edge. No mismatch and no unknown
-       payload in 72 blocks taken by ``alr_rec``, 176 row buffer requests, 5 neighbour
-       requests and 8 info words.
+       payload in 3,547 blocks taken by ``alr_rec``, 8,567 row buffer requests, 460 neighbour
+       requests and 527 info words.
    * - ``alr_se``
      - 516,256 (2 memory macros)
      - ``se.default``
@@ -2001,11 +2001,11 @@ kept the machine's eight cores at a load of 8 to 25:
      - 310 MB
      - 9.9 cycles/s
    * - ``alr_cabac``
-     - 21 s
-     - 14 s
-     - 1,194 s
+     - 42 s
+     - 22 s
+     - 1,756 s
      - 520 MB
-     - 18 cycles/s
+     - 12 cycles/s
    * - ``alr_chroma``
      - 38 s
      - 27 s
@@ -2013,11 +2013,11 @@ kept the machine's eight cores at a load of 8 to 25:
      - 771 MB
      - 16 cycles/s, and 584 s and 555 s with 825 MB for the two replays from random contents
    * - ``alr_fd``
-     - 40 s
-     - 18 s
-     - 97 s
+     - 43 s
+     - 39 s
+     - 5,881 s
      - 590 MB
-     - 4.1 cycles/s
+     - 3.1 cycles/s
    * - ``alr_se``
      - 155 s
      - 118 s
