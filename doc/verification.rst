@@ -1823,6 +1823,10 @@ A payload output is compared only while its valid is high. These outputs are pay
   ``o_wlast`` with ``o_wvalid``);
 * ``o_fd_syntax`` with ``o_fd_data_valid``.
 
+The written tag of ``o_done`` in ``alr_rec`` (bits 1 and 0) is compared only while the written
+flag of the same word (bit 2) is also high, because ``alr_fd`` and ``tb_rec`` read it only then.
+``alr_rec`` loads it from an entry that need not hold a block yet whenever it reports a commit.
+
 Any other wider output must equal the RTL wherever it is known. It can be X where the RTL held
 a random value, because the RTL test starts from random register contents and the netlist from
 X, and the replay counts those cycles.
@@ -1862,9 +1866,12 @@ a step runs past ``GLS_TIMEOUT`` (3,600 s by default). A unit name without a set
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Results of ``make gls`` at this revision, with every netlist synthesized again. A run of fewer
-cycles than its case replays the first cycles of the case, through reset. ``alr_cd`` and
-``alr_cabac`` are recorded on their gated clock, so their cycles are edges of that clock. In
+Results of ``make gls`` at this revision. The netlists of ``alr_fd``, ``alr_se``, ``alr_rec``
+and ``alr_cabac`` were synthesized from the present RTL for these runs, and those of the other
+units after the last change to their RTL, except that of ``alr_nal`` (see `Not simulated`_). A
+run of fewer cycles than its case replays the first cycles of the case, through reset.
+``alr_cd``, ``alr_fd``, ``alr_se``, ``alr_rec`` and ``alr_cabac`` are recorded on their gated
+clock, so their cycles are edges of that clock. In
 every unit below, the first clock edge, which falls inside reset, makes every control output
 known, and every control output stays known and equal to the RTL in every cycle after reset.
 Each of these netlists therefore leaves reset from X with every control output known.
@@ -2072,13 +2079,6 @@ and equal to the RTL.
 Not simulated
 ~~~~~~~~~~~~~
 
-``alr_se``, ``alr_rec`` and ``alr_fd`` have a setup in ``dv/bin/gls`` that replays the first
-400 cycles of a case from X, but they are not in ``GLS_UNITS`` and have not been simulated at
-gate level at this revision. They were not synthesized for this run, because the eight units
-above took its time. The timing manual lists their cell counts, more than 500,000 for
-``alr_se`` and ``alr_rec``. ``alr_fd`` is recorded in the loop test (``loop.default``), which
-holds it together with ``alr_rec``.
-
 ``alr_top`` has not been simulated at gate level. It is run with
 ``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>``, which takes the netlist of a finished
 ``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 and replays the first
@@ -2086,3 +2086,15 @@ holds it together with ``alr_rec``.
 requirement that the synthesized netlist leaves reset with every control output known is met
 only for the units run above, one case each, and the requirement that it passes a top-level
 test is not met.
+
+The ``alr_nal`` row was run on the RTL before the write data queue of ``alr_nal_axi``, in which
+a burst joins the queue when it is issued. Its netlist has not been synthesized again, so the
+present ``alr_nal`` has no gate-level run.
+
+Five replays stop before the end of their case, because Icarus runs these netlists at 1.8 to
+52 cycles a second here. At the rates in the table above the whole case would take about 97
+minutes for ``alr_fetch`` (303,566 cycles), 80 minutes for ``alr_cd`` (47,458), 48 minutes for
+``alr_nal`` (471,273), 2 hours for ``alr_rec`` (18,613) and 20 hours for ``alr_se`` (127,915).
+Whole-case replays of ``fetch.w1920`` and ``cd.default`` were started at the lowest scheduling
+priority and stopped after about 70 minutes without a verdict, because the load on the machine
+left them too little time to finish.
