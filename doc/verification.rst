@@ -1957,6 +1957,16 @@ Each of these netlists therefore leaves reset from X with every control output k
      - 2,000 of 127,915
      - Pass. 254 of 255 output bits X before the first edge. No mismatch and no unknown
        payload in 1,942 regular and 633 bypass transfers.
+   * - ``alr_rec``
+     - 530,649
+     - ``rec.default``
+     - 400 of 18,613
+     - Pass. 596 of 597 output bits X before the first edge. No mismatch in 54 done words,
+       386 coefficient writes, 386 reconstruction writes and 13 neighbour writes. From cycle
+       14 bits of ``o_done``, ``o_coef_wr_data``, ``o_recon_wr_data`` and ``o_nbr_wr_data`` are
+       X in 309 cycles while their valid is high (see `X pessimism in alr_rec`_). Both replays
+       from random contents have every control and payload bit known and equal to the RTL in
+       all 396 compared cycles.
 
 Icarus run time and peak memory of the replays above, measured while other builds and layouts
 kept the machine's eight cores at a load of 8 to 25:
@@ -2031,6 +2041,12 @@ kept the machine's eight cores at a load of 8 to 25:
      - 1,122 s
      - 1,753 MB
      - 1.8 cycles/s
+   * - ``alr_rec``
+     - 49 s
+     - 41 s
+     - 142 s
+     - 1,941 MB
+     - 2.8 cycles/s, and 192 s and 197 s with 2,069 MB for the two replays from random contents
 
 X pessimism in alr_nal
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2075,6 +2091,19 @@ keeps the plane cost above the vertical one, but the comparators of the netlist 
 between DC and vertical prediction, so from cycle 168 the outputs formed from the prediction
 are X while their valid is high. Both replays from random contents give every one of them known
 and equal to the RTL.
+
+X pessimism in alr_rec
+~~~~~~~~~~~~~~~~~~~~~~
+
+In ``rec.default`` every input of ``alr_rec`` is known from the release of reset, and the first
+block enters in the first cycle after it. The coefficients that leave ``alr_rec_fwd``
+(``o_coef``) are known in the next cycle and X in many later cycles of the replay from X, while
+the source and prediction at its inputs stay known. The X passes through quantization,
+dequantization and the inverse transform to ``o_coef_wr_data``, ``o_recon_wr_data`` and
+``o_nbr_wr_data``, and to the nonzero flag and the right and bottom samples of ``o_done``, from
+cycle 14. The cell inside ``alr_rec_fwd`` that lets the X through has not been traced. Both
+replays from random contents give every one of these bits known and equal to the RTL, so no
+register that is read before it is written reaches them.
 
 Not simulated
 ~~~~~~~~~~~~~
