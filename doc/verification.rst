@@ -1871,10 +1871,10 @@ and ``alr_cabac`` were synthesized from the present RTL for these runs, and thos
 units after the last change to their RTL, except that of ``alr_nal`` (see `Not simulated`_). A
 run of fewer cycles than its case replays the first cycles of the case, through reset.
 ``alr_cd``, ``alr_fd``, ``alr_se``, ``alr_rec`` and ``alr_cabac`` are recorded on their gated
-clock, so their cycles are edges of that clock. In
-every unit below, the first clock edge, which falls inside reset, makes every control output
-known, and every control output stays known and equal to the RTL in every cycle after reset.
-Each of these netlists therefore leaves reset from X with every control output known.
+clock, so their cycles are edges of that clock. In every unit below, the first clock edge, which
+falls inside reset, makes every control output known, and every control output stays known and
+equal to the RTL in every cycle after reset. Each of these netlists therefore leaves reset from
+X with every control output known.
 
 .. list-table::
    :header-rows: 1
