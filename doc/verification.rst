@@ -2196,7 +2196,7 @@ Gate-level simulation
 
 ``make gls`` simulates the synthesized netlist of a unit in Icarus against the unit's own RTL
 test, outside CI. It prints the units of ``GLS_UNITS`` (``regs nal rc nbr fetch cd cabac
-chroma`` by default) and the units that have a setup in ``dv/bin/gls`` but are not in the list,
+chroma fd se rec`` by default) and the units that have a setup in ``dv/bin/gls`` but are not in the list,
 and runs these steps for each unit in its folder under ``build/gls/``:
 
 #. ``make synth SYN_UNIT=<unit>`` produces the ASAP7 netlist, with ``MAX_WIDTH`` 1920 for
@@ -2234,6 +2234,10 @@ A payload output is compared only while its valid is high. These outputs are pay
   ``o_wlast`` with ``o_wvalid``);
 * ``o_fd_syntax`` with ``o_fd_data_valid``.
 
+The written tag of ``o_done`` in ``alr_rec`` (bits 1 and 0) is compared only while the written
+flag of the same word (bit 2) is also high, because ``alr_fd`` and ``tb_rec`` read it only then.
+``alr_rec`` loads it from an entry that need not hold a block yet whenever it reports a commit.
+
 Any other wider output must equal the RTL wherever it is known. It can be X where the RTL held
 a random value, because the RTL test starts from random register contents and the netlist from
 X, and the replay counts those cycles.
@@ -2253,8 +2257,13 @@ cells can give X for an X input bit even where a known higher bit decides.
 A testbench that holds a second copy of the unit, one on a gated clock and one on the free
 clock (``tb_nal``, ``tb_nbr``, ``tb_fetch``, ``tb_cd``, ``tb_se`` and ``tb_chroma``), also binds
 the recorder to it, so the recorder writes only for the instance named in ``dv/bin/gls``. In
-``tb_cd``, ``tb_se``, ``tb_cabac`` and ``tb_rec`` that instance runs on a gated clock, and the
-recorder writes one vector for each edge of that clock, which is every edge the unit sees.
+``tb_cd``, ``tb_se``, ``tb_cabac``, ``tb_rec`` and ``tb_loop`` that instance runs on a gated
+clock, and the recorder writes one vector for each edge of that clock, which is every edge the
+unit sees.
+
+``alr_fd`` has no testbench of its own. It is recorded in the loop test (``tb_loop``, instance
+``u_fd``), which holds it together with ``alr_rec``, and its netlist is replayed alone against
+the vectors of its own ports. ``alr_rec`` is recorded in its own test (``tb_rec``).
 
 The memory models write on ``ce_in`` and ``we_in``, return the addressed word one cycle after a
 read, hold it while the macro is idle, and return X after a write cycle. An X on the address or
@@ -2268,12 +2277,15 @@ a step runs past ``GLS_TIMEOUT`` (3,600 s by default). A unit name without a set
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Results of ``make gls`` at this revision, with every netlist synthesized again. A run of fewer
-cycles than its case replays the first cycles of the case, through reset. ``alr_cd`` and
-``alr_cabac`` are recorded on their gated clock, so their cycles are edges of that clock. In
-every unit below, the first clock edge, which falls inside reset, makes every control output
-known, and every control output stays known and equal to the RTL in every cycle after reset.
-Each of these netlists therefore leaves reset from X with every control output known.
+Results of ``make gls`` at this revision. The netlists of ``alr_fd``, ``alr_se``, ``alr_rec``
+and ``alr_cabac`` were synthesized from the present RTL for these runs, and those of the other
+units after the last change to their RTL, except that of ``alr_nal`` (see `Not simulated`_). A
+run of fewer cycles than its case replays the first cycles of the case, through reset.
+``alr_cd``, ``alr_fd``, ``alr_se``, ``alr_rec`` and ``alr_cabac`` are recorded on their gated
+clock, so their cycles are edges of that clock. In every unit below, the first clock edge, which
+falls inside reset, makes every control output known, and every control output stays known and
+equal to the RTL in every cycle after reset. Each of these netlists therefore leaves reset from
+X with every control output known.
 
 .. list-table::
    :header-rows: 1
@@ -2328,7 +2340,7 @@ Each of these netlists therefore leaves reset from X with every control output k
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 148,186 (8 memory macros)
+     - 148,448 (8 memory macros)
      - ``cabac.stall``
      - 21,102, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown
@@ -2343,6 +2355,29 @@ Each of these netlists therefore leaves reset from X with every control output k
        68 cycles while their valid is high, every bit of them in some of these cycles (see
        `X pessimism in alr_chroma`_). Both replays from random contents have every control and
        payload bit known and equal to the RTL in all 15,096 compared cycles.
+   * - ``alr_fd``
+     - 166,870
+     - ``loop.default``
+     - 17,955, the whole case
+     - Pass. 1,211 of 1,212 output bits X before the first edge. No mismatch and no unknown
+       payload in 3,547 blocks taken by ``alr_rec``, 8,567 row buffer requests, 460 neighbour
+       requests and 527 info words.
+   * - ``alr_se``
+     - 516,256 (2 memory macros)
+     - ``se.default``
+     - 2,000 of 127,915
+     - Pass. 254 of 255 output bits X before the first edge. No mismatch and no unknown
+       payload in 1,942 regular and 633 bypass transfers.
+   * - ``alr_rec``
+     - 530,649
+     - ``rec.default``
+     - 400 of 18,613
+     - Pass. 596 of 597 output bits X before the first edge. No mismatch in 54 done words,
+       386 coefficient writes, 386 reconstruction writes and 13 neighbour writes. From cycle
+       14 bits of ``o_done``, ``o_coef_wr_data``, ``o_recon_wr_data`` and ``o_nbr_wr_data`` are
+       X in 309 cycles while their valid is high (see `X pessimism in alr_rec`_). Both replays
+       from random contents have every control and payload bit known and equal to the RTL in
+       all 396 compared cycles.
 
 Icarus run time and peak memory of the replays above, measured while other builds and layouts
 kept the machine's eight cores at a load of 8 to 25:
@@ -2394,17 +2429,35 @@ kept the machine's eight cores at a load of 8 to 25:
      - 310 MB
      - 9.9 cycles/s
    * - ``alr_cabac``
-     - 21 s
-     - 14 s
-     - 1,194 s
+     - 42 s
+     - 22 s
+     - 1,756 s
      - 520 MB
-     - 18 cycles/s
+     - 12 cycles/s
    * - ``alr_chroma``
      - 38 s
      - 27 s
      - 945 s
      - 771 MB
      - 16 cycles/s, and 584 s and 555 s with 825 MB for the two replays from random contents
+   * - ``alr_fd``
+     - 43 s
+     - 39 s
+     - 5,881 s
+     - 590 MB
+     - 3.1 cycles/s
+   * - ``alr_se``
+     - 155 s
+     - 118 s
+     - 1,122 s
+     - 1,753 MB
+     - 1.8 cycles/s
+   * - ``alr_rec``
+     - 49 s
+     - 41 s
+     - 142 s
+     - 1,941 MB
+     - 2.8 cycles/s, and 192 s and 197 s with 2,069 MB for the two replays from random contents
 
 X pessimism in alr_nal
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2450,15 +2503,21 @@ between DC and vertical prediction, so from cycle 168 the outputs formed from th
 are X while their valid is high. Both replays from random contents give every one of them known
 and equal to the RTL.
 
+X pessimism in alr_rec
+~~~~~~~~~~~~~~~~~~~~~~
+
+In ``rec.default`` every input of ``alr_rec`` is known from the release of reset, and the first
+block enters in the first cycle after it. The coefficients that leave ``alr_rec_fwd``
+(``o_coef``) are known in the next cycle and X in many later cycles of the replay from X, while
+the source and prediction at its inputs stay known. The X passes through quantization,
+dequantization and the inverse transform to ``o_coef_wr_data``, ``o_recon_wr_data`` and
+``o_nbr_wr_data``, and to the nonzero flag and the right and bottom samples of ``o_done``, from
+cycle 14. The cell inside ``alr_rec_fwd`` that lets the X through has not been traced. Both
+replays from random contents give every one of these bits known and equal to the RTL, so no
+register that is read before it is written reaches them.
+
 Not simulated
 ~~~~~~~~~~~~~
-
-``alr_se``, ``alr_rec`` and ``alr_fd`` have a setup in ``dv/bin/gls`` that replays the first
-400 cycles of a case from X, but they are not in ``GLS_UNITS`` and have not been simulated at
-gate level at this revision. They were not synthesized for this run, because the eight units
-above took its time. The timing manual lists their cell counts, more than 500,000 for
-``alr_se`` and ``alr_rec``. ``alr_fd`` is recorded in the loop test (``loop.default``), which
-holds it together with ``alr_rec``.
 
 ``alr_top`` has not been simulated at gate level. It is run with
 ``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>``, which takes the netlist of a finished
@@ -2467,3 +2526,15 @@ holds it together with ``alr_rec``.
 requirement that the synthesized netlist leaves reset with every control output known is met
 only for the units run above, one case each, and the requirement that it passes a top-level
 test is not met.
+
+The ``alr_nal`` row was run on the RTL before the write data queue of ``alr_nal_axi``, in which
+a burst joins the queue when it is issued. Its netlist has not been synthesized again, so the
+present ``alr_nal`` has no gate-level run.
+
+Five replays stop before the end of their case, because Icarus runs these netlists at 1.8 to
+52 cycles a second here. At the rates in the table above the whole case would take about 97
+minutes for ``alr_fetch`` (303,566 cycles), 80 minutes for ``alr_cd`` (47,458), 48 minutes for
+``alr_nal`` (471,273), 2 hours for ``alr_rec`` (18,613) and 20 hours for ``alr_se`` (127,915).
+Whole-case replays of ``fetch.w1920`` and ``cd.default`` were started at the lowest scheduling
+priority and stopped after about 70 minutes without a verdict, because the load on the machine
+left them too little time to finish.
