@@ -95,7 +95,7 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
 | `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 1 h 42 min at `JOBS=3`) |
 | `make synth SYN_UNIT=<unit>` | synthesis of one block on ASAP7 and OpenSTA at the slow corner (outside CI) |
-| `make gls` | the synthesized netlists of eight units in Icarus from X through reset, against their unit tests (outside CI) |
+| `make gls` | the synthesized netlists of eleven units in Icarus from X through reset, against their unit tests (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, gcc, ccache,
@@ -141,12 +141,13 @@ QP 12, 22, 27, 37 and 51.
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-run was made on the RTL before the macroblock size limit was added, and the unit rows name the
+run was made on the RTL before the input paths of `alr_nal` and `alr_fetch` to `o_busy` were cut
+and before `alr_regs` registered the idle flags behind STATUS.BUSY, and the unit rows name the
 state of the RTL they were taken on.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top`, whole design before the macroblock size limit, 1,651,791 cells, 100 macros | +141.0 ps (in `alr_cabac`), no failing endpoint | `make synth` |
+| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,047 cells, 108 macros | -63.4 ps on one endpoint, `o_prdata[13]` (STATUS.BUSY); every other endpoint meets, next worst +21.0 ps in `alr_rec` | `make synth` |
 | `alr_regs` | +129.6 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
@@ -270,11 +271,13 @@ its reason.
   limited by the source reads, at 114 to 121 cycles per macroblock with the latency of the
   test's AXI memory, because three bursts in flight cannot cover it. The default build reads
   with eight.
-- The whole design has not been synthesized since the macroblock size limit, the restarting
-  loop and the coder's first-group snapshot were added (about 2 hours 50 minutes a run). A run
-  on the present RTL, before the write data queue and hold pointer changes, was stopped after
-  about 2 hours on the shared machine, unfinished, while ABC mapped its 75th module. Every unit
-  met the period alone in its last run (`make synth SYN_UNIT=<unit>`).
+- The whole design (`make synth`, 2 hours 9 minutes) misses the period on one endpoint, the
+  output `o_prdata[13]`, by 63.4 ps. STATUS.BUSY was formed from the idle flags of the units in
+  the read multiplexer, and the idle flag of `alr_cabac` comes from its emit stage. `alr_regs`
+  now registers those flags before the read, which removes the path, but the whole design has
+  not been synthesized again since (nor since the changes of the `o_busy` paths of `alr_nal` and
+  `alr_fetch`). Every other endpoint meets, with +21.0 ps in `alr_rec` the next worst and
+  +334.6 ps at the worst clock gate enable.
 - `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc` (23,151 cells placed, WC setup
   and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation) and for `alr_regs`,
   whose run used the earlier port delays and has not been repeated. `alr_nbr` misses hold at BC
@@ -289,17 +292,23 @@ its reason.
   margin, and its bin window was not laid out. The larger units are listed with their cell
   counts in `doc/timing.rst` (Layout).
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch`
-  at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac` and `alr_chroma`, each netlist started
-  from X leaving reset with every control output known. The netlists of `alr_nal` and
-  `alr_cabac` were synthesized before the write data queue and the hold pointers changed. The
-  replays of `alr_fetch` (10,000 of 303,566 cycles), `alr_nal` (40,000 of 471,273) and `alr_cd`
-  (10,000 of 47,458) are cut short. `alr_nal` and `alr_chroma` pass only through the replays
-  from random flop contents: from X, `o_cap[39:7]` of `alr_nal` is unknown in 15,553 cycles
-  with its valid high, because `frame_bins_r` has no reset and the cell models are pessimistic
-  where the old value meets its inverse, and four data outputs of `alr_chroma` are unknown in
-  68 such cycles through comparator pessimism on the SAD of an unavailable plane mode.
-  `alr_se`, `alr_rec`, `alr_fd` and `alr_top` were not simulated at gate level, so the
-  top-level gate-level test of the requirements is not done.
+  at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
+  `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
+  `alr_nal` and `alr_fetch` netlists predate the change of their input paths to `o_busy`, and
+  the `alr_nal` netlist also the write data queue, so the present `alr_nal` has no gate-level
+  run. Replays cut short: `alr_fetch` 10,000 of 303,566 cycles, `alr_cd` 10,000 of 47,458,
+  `alr_nal` 40,000 of 471,273, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole
+  cases would take about 97 min, 80 min, 48 min, 20 h and 2 h). `alr_nal`, `alr_chroma` and
+  `alr_rec` pass only through the replays from random flop contents. From X, `o_cap[39:7]` of
+  `alr_nal` is unknown in 15,553 cycles with its valid high, because `frame_bins_r` had no reset
+  in that netlist (it has one now). Four data outputs of `alr_chroma` are unknown in 68 such
+  cycles through comparator pessimism on the SAD of an unavailable plane mode. The four data
+  outputs of `alr_rec` are unknown in 309 of 396 cycles with their valid high, from an X that
+  starts in `alr_rec_fwd`, and the cell that lets it through was not traced. `alr_rec` loads the
+  written tag of `o_done` from an entry without reset on every commit-only report, which only
+  reports with `written` set are read for, so that word is not fully defined while its valid is
+  high. `alr_top` was not simulated at gate level, so the top-level gate-level test of the
+  requirements is not done.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (CI leaves about 14
   minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
   `alr_nal_axi` and `alr_fetch_axi` that cut their input paths to `o_busy`. `top.targets` ends
