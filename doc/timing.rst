@@ -560,12 +560,10 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
 Not run
 -------
 
-* The whole-design run has not been repeated since the macroblock size limit, the restarting
-  loop and the first-group snapshot of ``alr_cabac`` were added. A run on the RTL before the
-  write data queue of ``alr_nal_axi`` and the hold pointers of ``alr_cabac_hold`` changed was
-  stopped unfinished after about 2 hours, while ABC mapped its 75th module, on a machine shared
-  with other work. ``alr_cd``, ``alr_fd``, ``alr_rec`` and ``alr_cabac`` meet the period alone
-  on the present RTL (see Units alone), except for those two changes.
+* The whole design has not been synthesized since the idle flags were registered in front of
+  STATUS.BUSY in ``alr_regs``, the input paths of ``alr_nal_axi`` and ``alr_fetch_axi`` to
+  ``o_busy`` were cut and the abort of ``alr_nal_beat`` moved to its take (about 2 hours 10
+  minutes a run).
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
