@@ -197,7 +197,7 @@ Bits  Field       Access Reset Description
                                including reports not yet shown
 12    ABORTING    RO     0     An abort is in progress
 13    BUSY        RO     0     A job is allocated without a report, an abort is in progress
-                               or a unit is not idle
+                               or a unit was not idle in the previous cycle
 ===== =========== ====== ===== ==============================================================
 
 **CLK_FORCE**

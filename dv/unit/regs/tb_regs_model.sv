@@ -78,10 +78,12 @@ module tb_regs_model
   // model state
   bit                 valid;
   bit                 in_reset;
-  logic        [31:0] rw             [logic   [11:0]];
-  logic        [31:0] rw_mask        [logic   [11:0]];
-  logic        [31:0] rw_reset       [logic   [11:0]];
-  slot_t              slot           [SLOTS];
+  // STATUS.BUSY sees the idle flags of the cycle before
+  bit                 units_idle_last;
+  logic        [31:0] rw              [logic   [11:0]];
+  logic        [31:0] rw_mask         [logic   [11:0]];
+  logic        [31:0] rw_reset        [logic   [11:0]];
+  slot_t              slot            [SLOTS];
   int unsigned        push_ptr;
   int unsigned        pop_ptr;
   int unsigned        count;
@@ -154,7 +156,8 @@ module tb_regs_model
   endfunction
 
   function automatic void reset_state();
-    rw = rw_reset;
+    rw              = rw_reset;
+    units_idle_last = 1;
     foreach (slot[index]) begin
       slot[index].allocated = 0;
       slot[index].started   = 0;
@@ -354,7 +357,7 @@ module tb_regs_model
       if (slot[index].allocated && slot[index].reported) waiting++;
       if (slot[index].allocated && !slot[index].reported) pending = 1;
     end
-    return (32'(pending || aborting || unit_idle != '1) << 13) | (32'(aborting) << 12)
+    return (32'(pending || aborting || !units_idle_last) << 13) | (32'(aborting) << 12)
         | (waiting << 8) | (active << 4) | count;
   endfunction
 
@@ -413,6 +416,7 @@ module tb_regs_model
       in_reset = 0;
       compare();
       advance();
+      units_idle_last = (unit_idle == '1);
     end
   end
 
