@@ -222,7 +222,7 @@ runs between registers of two units. The figures below are measured with
 Unit            Cells    Area (µm²)   Worst setup  Worst path
                                       slack (ps)
 =============== ======== ============ ============ ================================================
-``alr_regs``    8,269    1,259        +480.5       ``i_unit_idle[4]`` to ``o_prdata[13]``
+``alr_regs``    19,473   2,620        +261.3       ``i_pwdata[0]`` to ``value_ok_r``
 ``alr_fetch``   39,379   130,830      +93.5        ``i_chroma_rb_addr[13]`` to ``o_fd_rb_ready``
                                                    through the row buffer arbiter
 ``alr_cd``      84,913   10,931       +329.2       ``u_blkprep/blk_r[0]`` to ``o_busy``
@@ -256,8 +256,12 @@ the unit had +197.9 ps (into ``o_busy``, 149,620 cells).
 The other units were timed alone by the same target on earlier RTL. ``alr_se`` with the run-long
 wait +147.4 ps (518,037 cells), and ``alr_rc`` +47.1 ps (``i_bits`` to ``total_r``). The
 ``alr_chroma`` row is the unit with its reconstruction rows. Its worst path did not change, but its
-slack fell from +144.7 ps, and the cause has not been traced. ``alr_regs`` with the slice-count
-check and the push floor has +129.6 ps (``i_pwdata`` to ``value_ok_r``).
+slack fell from +144.7 ps, and the cause has not been traced.
+
+The ``alr_regs`` row is the present RTL, with the idle flags of the units registered before
+STATUS.BUSY, so no path runs from ``i_unit_idle`` to ``o_prdata``. It was run at nice level 0
+under a load of about 15. With the slice-count check and the push floor but before that change,
+the unit had +129.6 ps (``i_pwdata`` to ``value_ok_r``).
 
 Pipelining for timing
 ---------------------

@@ -148,7 +148,7 @@ state of the RTL they were taken on.
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
 | `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,047 cells, 108 macros | -63.4 ps on one endpoint, `o_prdata[13]` (STATUS.BUSY); every other endpoint meets, next worst +21.0 ps in `alr_rec` | `make synth` |
-| `alr_regs` | +129.6 ps | `make synth SYN_UNIT=regs` |
+| `alr_regs`, idle flags registered before STATUS.BUSY | +261.3 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
