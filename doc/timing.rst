@@ -259,7 +259,7 @@ wait +147.4 ps (518,037 cells), and ``alr_rc`` +47.1 ps (``i_bits`` to ``total_r
 slack fell from +144.7 ps, and the cause has not been traced.
 
 The ``alr_regs`` row is the present RTL, with the idle flags of the units registered before
-STATUS.BUSY, so no path runs from ``i_unit_idle`` to ``o_prdata``. It was run at nice level 0
+STATUS.BUSY, so no path runs from ``i_unit_idle`` to ``o_prdata``. It was run at nice level 10
 under a load of about 15. With the slice-count check and the push floor but before that change,
 the unit had +129.6 ps (``i_pwdata`` to ``value_ok_r``).
 
