@@ -1299,19 +1299,25 @@ the coder.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Sequencing, count stages and output ports     ``alr_nal``                 +9.1 ps
-Burst issue, responses and reports            ``u_axi``                   +664.5 ps
-Beat assembler                                ``u_beat``                  +558.4 ps
-Beat FIFO                                     ``u_beat_fifo``             +673.6 ps
-Escaper and its byte counts                   ``u_epb``                   +683.1 ps
-Header generator                              ``u_hdr``                   +370.7 ps
+Sequencing, count stages and output ports     ``alr_nal``                 +150.2 ps
+Burst issue, responses and reports            ``u_axi``                   +662.9 ps
+Beat assembler                                ``u_beat``                  +561.9 ps
+Beat FIFO                                     ``u_beat_fifo``             +704.2 ps
+Escaper and its byte counts                   ``u_epb``                   +661.5 ps
+Header generator                              ``u_hdr``                   +612.5 ps
 ============================================= =========================== ===============
 
-The worst path runs from ``i_flush`` to ``o_busy``, port to port, so it has only 40% of the
-period. The worst path ending in a register has +370.7 ps. The netlist has 31,675 cells and
-4,309 um2. While the wake-up compared the free space with ``gap_r``, the path from
-``i_ring_rdptr`` through the gap adder to ``o_busy`` missed by 128.4 ps on the tree without the
-stream counts and by 109.0 ps with them.
+The worst path runs from the item kind of ``i_out_item`` through the slice start and the OR of
+the busy terms to ``o_busy``, port to port, so it has only 40% of the period. The netlist has
+31,664 cells and 4,291 um2.
+
+Every input reaches ``o_busy`` through a handshake or a decode of a few gates and that OR, and
+the read pointer reaches only ``gap_r``. The beat assembler gates its take with ``i_flush`` and
+leaves its ready alone, and the header generator applies a start after its step logic. Without
+these two, ``i_flush`` and the coder's item ran through the escaper and the header steps into
+``o_busy`` and missed the period. While the wake-up compared the read pointer with its last
+sample, the layout missed setup by 66.7 ps after global routing on the path from
+``i_ring_rdptr`` to ``o_busy``.
 
 Verification
 ------------

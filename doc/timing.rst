@@ -207,8 +207,9 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                       slack (ps)
 =============== ======== ============ ============ ================================================
 ``alr_regs``    8,269    1,259        +480.5       ``i_unit_idle[4]`` to ``o_prdata[13]``
-``alr_fetch``   39,379   130,830      +93.5        ``i_chroma_rb_addr[13]`` to ``o_fd_rb_ready``
-                                                   through the row buffer arbiter
+``alr_fetch``   39,411   130,836      +77.4        ``i_chroma_rb_addr[13]`` to
+                                                   ``o_chroma_rb_ready`` through the row buffer
+                                                   arbiter
 ``alr_cd``      84,913   10,931       +329.2       ``u_blkprep/blk_r[0]`` to ``o_busy``
 ``alr_fd``      166,870  22,311       +169.4       ``i_coef_slot_free[3]`` to ``o_busy``
 ``alr_rec``     530,649  66,068       +73.5        ``u_fwd/row_a_r`` through the last row level and
@@ -217,7 +218,7 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    input select and multiply
                                                    (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
-``alr_nal``     31,675   4,309        +9.1         ``i_flush`` to ``o_busy``
+``alr_nal``     31,664   4,291        +150.2       ``i_out_item[126]`` to ``o_busy``
 ``alr_cabac``   148,186  21,169       +206.5       stage 2 range loop, ``u_hpc.u_range`` lane 0
                                                    ``unit_in[6]`` to ``unit_in[3]``
 =============== ======== ============ ============ ================================================
@@ -232,6 +233,12 @@ took 51 minutes with a peak of 2.3 GB, and those of ``alr_cd`` and ``alr_fd`` 5 
 levels of stage 1 into ``u_fwd/row_a_r`` and has +74.5 ps. In ``alr_cd`` the worst path into a
 register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``) and has +490.6 ps.
 ``alr_fd`` had 165,864 cells and +139.9 ps on the same path before the luma record changed.
+
+The ``alr_fetch`` and ``alr_nal`` rows are the present RTL, in which no input reaches ``o_busy``
+through more than a handshake or decode of a few gates. Both were run at nice level 10 with
+``JOBS=1`` beside the layout of ``alr_nal``. Before the change ``alr_nal`` had +9.1 ps from
+``i_flush`` to ``o_busy``, and ``alr_fetch`` +93.5 ps through the same arbiter, which the change did
+not touch.
 
 The ``alr_cabac`` row is the present RTL, in which the emit stage no longer reads the top bit of
 low. It was run at nice level 10 with ``JOBS=2`` under a load of about 15. Before that change
@@ -316,6 +323,7 @@ negative slack.
        instances (``ALR_HOLD_BUFFER_PERCENT``, passed to ``repair_timing`` by
        ``syn/pnr_hold.tcl`` after clock tree synthesis and after global routing). The flow's
        limit of 20% stopped ``alr_nbr``, whose macro write data pins have a 50 ps hold time.
+       ``alr_nbr`` alone uses a 30 ps margin and a limit of 100% (see Results).
    * - Threads
      - ``JOBS`` (``NUM_CORES`` of the flow)
 
@@ -342,13 +350,14 @@ does in synthesis.
 Results
 ~~~~~~~
 
-The ``alr_nbr``, ``alr_rc``, ``alr_nal`` and ``alr_fetch`` runs used the present
-``syn/config.mk`` and ``syn/constraint.sdc``. Each ran at nice level 5 with ``JOBS=2`` and the
-memory of the flow capped at 8 GiB by ``prlimit --as``. Two layouts ran at a time, ``alr_nbr`` then
-``alr_nal`` beside ``alr_rc`` then ``alr_fetch``, on the eight-core machine shared with a
-whole-design synthesis and other builds. The one-minute load average was between 7 and 25 while
-they ran. The ``alr_regs`` and ``alr_cabac_hpc_range`` rows are earlier runs under earlier
-settings, described below. Run time is the sum of the flow's stages and peak memory the largest
+The ``alr_nbr`` and ``alr_rc`` runs used the present ``syn/config.mk`` and
+``syn/constraint.sdc``. ``alr_rc`` ran at nice level 5 with ``JOBS=2`` and the memory of the flow
+capped at 8 GiB by ``prlimit --as``, and ``alr_nbr`` at nice level 10 with ``JOBS=2`` and a cap of
+6 GB, each beside one other layout on the eight-core machine shared with a whole-design synthesis
+and other builds. The one-minute load average was between 7 and 25 while they ran. The second
+attempt at ``alr_nbr`` ran the flow command of ``make pnr`` directly, with the same variables, and
+``syn/pnr_table.py`` then read its reports. The ``alr_regs`` and
+``alr_cabac_hpc_range`` rows are earlier runs under earlier settings, described below. Run time is the sum of the flow's stages and peak memory the largest
 of them, both read from the stage logs by ``syn/pnr_table.py``.
 
 Slacks are in picoseconds, as the worst slack and the total negative slack at each corner, on
@@ -374,19 +383,19 @@ information only.
      - Peak memory (GiB)
      - Result
    * - ``alr_nbr``
-     - 5,130
-     - 8,983
-     - 41%
-     - +63.0 / 0
-     - +58.7 / 0
-     - +405.2 / 0
-     - -12.8 / -202.0
+     - 6,016
+     - 9,047
+     - 42%
+     - +61.8 / 0
+     - +93.8 / 0
+     - +400.7 / 0
+     - +3.7 / 0
      - 0
      - 0
      - 10.00
-     - 98
-     - 5.2
-     - fail, BC hold
+     - 31
+     - 5.3
+     - pass
    * - ``alr_rc``
      - 23,151
      - 3,149
@@ -433,19 +442,27 @@ information only.
 Every figure of the table is measured by ``make pnr PNR_UNIT=<unit>``, with the unit named
 without its ``alr_`` prefix.
 
-``alr_nbr`` has 2,209 cells after synthesis. Clock tree synthesis found 524 hold endpoints down
+``alr_nbr`` passes in its second attempt. Its first attempt, with the 10 ps hold margin of the
+other blocks, had 2,209 cells after synthesis. Clock tree synthesis found 524 hold endpoints down
 to -91.8 ps, nearly all at the write data of the macros, and met hold with the 10 ps margin by
-inserting 1,507 buffers. Global routing added 474 more for 403 endpoints and found no setup
-violation. The detailed router found 1,289 violations after its first pass and none after its
-fourth. On the routed layout 57 endpoints miss hold at BC by up to 12.8 ps (-202.0 ps in total).
-Every one of them is a pin of a macro: 53 write data bits, two address bits, one chip enable and
-one write enable, 53 of them on the two luma macros. The worst path runs from
-``i_luma_wr_data[24]`` to the write data of luma bank 1. On the estimated wires after global
-routing that path had +3.4 ps. On the routed wires the clock reaches the macro 8.8 ps later,
-relative to the register clock pin that the port delays are taken from, and the data path is
-7.4 ps faster. The worst setup path at WC runs from ``i_chroma_req[17]`` to
-``o_chroma_wr_ready``. The run was the first of two attempts, and the second was not started
-because it could not have finished in time.
+inserting 1,507 buffers. Global routing added 474 more for 403 endpoints. On the routed layout 57
+endpoints missed hold at BC by up to 12.8 ps (-202.0 ps in total), every one of them a pin of a
+macro: 53 write data bits, two address bits, one chip enable and one write enable. The worst
+path ran from ``i_luma_wr_data[24]`` to the write data of luma bank 1. On the estimated wires
+after global routing that path had +3.4 ps. On the routed wires the clock reached the macro
+8.8 ps later, relative to the register clock pin that the port delays are taken from, and the
+data path was 7.4 ps faster. That layout had 5,130 cells, +63.0 ps WC setup and took 98 minutes.
+
+For the second attempt ``syn/config.mk`` repairs hold in ``alr_nbr`` with a 30 ps margin, which
+covers the 16.2 ps that the worst path lost from the estimated to the routed wires, and lets hold
+buffers reach 100% of the instances. Clock tree synthesis found 875 hold endpoints and inserted
+2,480 buffers, and global routing 130 more for 338 endpoints, with no setup violation. On the
+estimated wires after global routing the worst hold slack at BC was +18.9 ps and the worst setup
+slack at WC +20.9 ps. The detailed router found 1,038 violations after its first pass and none
+after its fourth. On the routed layout the worst hold path at BC runs from ``i_luma_wr_data[39]``
+to the write data of luma bank 0 (+3.7 ps), and the worst setup path at WC from ``i_cd_req[23]``
+to ``o_busy`` (+61.8 ps). The run started once the router of ``alr_nal`` had stopped, beside the
+second attempt at ``alr_fetch``.
 
 ``alr_rc`` has 22,481 cells after synthesis. Clock tree synthesis found 287 hold endpoints and
 met hold with the 10 ps margin by inserting 569 buffers. After global routing, setup repair left
@@ -455,18 +472,45 @@ after its fourth. The routed layout meets every check. Its worst setup path at W
 ``i_bits[0]`` to ``total_r[13]`` (+25.9 ps), and its worst hold path at BC runs between two bits
 of ``cap_mb_r`` (+8.8 ps). The detailed router used 6.8 GiB, close to the cap of 8 GiB.
 
-``alr_nal`` and ``alr_fetch`` did not finish, and the "Not laid out" table gives the stage each
-reached. ``alr_nal`` has 31,675 cells after synthesis. Clock tree synthesis met hold with 246
-buffers. After global routing one endpoint missed setup at WC by 66.7 ps on estimated wires, the
-output ``o_busy`` from ``i_ring_rdptr[27]`` through the read pointer compare of ``u_axi`` and
-the OR of the busy terms. That is a path from port to port, which has 710.4 ps for its logic in a
-block laid out alone. The detailed router then ran out of the 8 GiB cap at 7.8 GiB, 20.6 minutes
-into its first pass, with 2,524 violations at 70% of it. ``alr_fetch`` at MAX_WIDTH 1920 has
-21,794 cells after synthesis, 24 of them ``fakeram_256x128`` macros. Clock tree synthesis met hold
-with 2,246 buffers for 1,100 endpoints, and global routing added 44. Setup repair after global
-routing left five endpoints failing at WC on estimated wires (-700.6 ps in total), the worst at
--180.2 ps from ``i_cd_rb_addr[14]`` to ``o_busy`` through the row buffer arbiter, again a path
-from port to port.
+``alr_nal`` and ``alr_fetch`` have no finished layout, and the "Not laid out" table gives the
+stage each reached. Their first attempts ran under the settings of ``alr_rc`` above. ``alr_nal``
+then had 31,675 cells after synthesis, and clock tree synthesis met hold with 246 buffers. After
+global routing one endpoint missed setup at WC by 66.7 ps on estimated wires, the output
+``o_busy`` from ``i_ring_rdptr[27]`` through the read pointer compare of ``u_axi`` and the OR of
+the busy terms. The detailed router then ran out of the 8 GiB cap at 7.8 GiB, 20.6 minutes into
+its first pass, with 2,524 violations at 70% of it. ``alr_fetch`` at MAX_WIDTH 1920 had 21,794
+cells after synthesis, 24 of them ``fakeram_256x128`` macros. Setup repair after global routing
+left five endpoints failing at WC on estimated wires, the worst at -180.2 ps from
+``i_cd_rb_addr[14]`` to ``o_busy`` through the row buffer arbiter. It was stopped in the first
+pass of detailed routing at the end of the time available.
+
+The second attempts ran on the RTL in which no input reaches ``o_busy`` through more than a
+handshake or a decode of a few gates (see Units alone). They ran the flow of ``make pnr`` with the
+same variables in two parts, at nice level 10 with ``JOBS=2``, under a load average between 10
+and 20. Up to global routing the two blocks ran side by side, with the memory capped at 5.5 GB
+for ``alr_nal`` and 6 GB for ``alr_fetch``. The rest of ``alr_nal`` then ran alone under 11 GB,
+because its detailed router had passed 8 GiB in the first attempt, and ``alr_fetch`` was stopped
+in global routing to leave it the memory.
+
+In its second attempt ``alr_nal`` has 31,664 cells after synthesis. Clock tree synthesis found
+119 hold endpoints and met hold with the 10 ps margin by inserting 207 buffers. It found no setup
+violation, and neither did global routing, after which the worst setup slack at WC was +18.3 ps
+on estimated wires, from a register to ``o_busy``. The stages up to global routing took 35
+minutes with a peak of 1.1 GiB. The detailed router then ran alone under the 11 GB cap. Its first
+pass took 22 minutes and ended with 7,165 violations. Two minutes into the second pass, 33
+minutes after it started, the kernel stopped it because the shared machine had run out of
+memory, with 9.0 GiB resident and below the cap. There was no time for a third attempt.
+
+In its second attempt ``alr_fetch`` has 21,595 cells after synthesis. Clock tree synthesis met
+hold with 551 buffers for 865 endpoints, and ``o_busy`` no longer fails. Setup repair after
+clock tree synthesis brought 49 failing endpoints at WC down to three (-412.5 ps in total), the
+worst at -140.1 ps from ``i_chroma_rb_addr[14]`` to ``o_cd_rb_ready``. That path runs from port
+to port through the bank arbiter of the row buffer, because the ready of one reader depends on the
+addresses of the others. It needs an RTL change, for example a request register ahead of the
+arbiter, which has not been made. Global routing was resumed once the router of ``alr_nal`` had
+stopped. Its slew repair inserted 305 buffers on 215 nets, and detailed placement could not place
+one of them, on a net of the first row buffer bank (``u_rowbuf/g_bank[0].u_ram``), so the flow
+stopped with DPL-0036 after 18 minutes of global routing.
 
 ``alr_regs`` has 19,426 cells after synthesis, and clock tree synthesis adds 2,128 hold buffers
 for 834 endpoints. Most of them sit on paths from input ports, whose 20 ps minimum delay was then
@@ -501,19 +545,26 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Cells
      - Reason
    * - ``alr_nal``
-     - 31,675
-     - Not finished. The detailed router ran out of the 8 GiB memory cap during its first pass,
-       47 minutes after the flow started, so the layout stopped there. Setup at WC missed by
-       66.7 ps on one endpoint after global routing.
+     - 31,664
+     - Not finished after two attempts. The second was stopped by the kernel in the second
+       pass of detailed routing, when the shared machine ran out of memory with 9.0 GiB
+       resident in the router, below its 11 GB cap. Its first pass ended with 7,165
+       violations. No setup or hold endpoint failed
+       after global routing (worst WC setup +18.3 ps). The first attempt ran out of the 8 GiB
+       memory cap in its first routing pass, after missing setup by 66.7 ps on ``o_busy``.
    * - ``alr_fetch`` at MAX_WIDTH 1920
-     - 21,794, from the synthesis step of ``make pnr`` (39,379 at MAX_WIDTH 7680)
-     - Not finished. It was in the first pass of detailed routing at the end of the time
-       available and was stopped there. Setup at WC missed by 180.2 ps on five endpoints after
-       global routing.
+     - 21,595, from the synthesis step of ``make pnr`` (39,411 at MAX_WIDTH 7680)
+     - Not finished after two attempts. The second stopped in global routing, where detailed
+       placement could not place one of the buffers of the slew repair (DPL-0036). After clock
+       tree synthesis three endpoints missed
+       setup at WC by up to 140.1 ps (-412.5 ps in total), from the read addresses through the
+       row buffer arbiter to the read readies, port to port, which needs an RTL change. The
+       first attempt was stopped in its first routing pass, after missing setup by 180.2 ps on
+       ``o_busy``.
    * - ``alr_cabac_hpc_window``
      - 13,196
-     - Not started, because at most two layouts run at once and the four blocks ahead of it
-       took the time available
+     - Not started, because the second attempts at ``alr_nal``, ``alr_fetch`` and ``alr_nbr``
+       came first and took the time available
    * - ``alr_cabac_hpc``
      - 97,203
      - Past 40,000 cells. Its context store alone (76,839 cells) would need about 23 GB at the
@@ -553,12 +604,11 @@ Not run
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
-* Placement, routing and the fast corner were completed with the present settings on ``alr_rc``,
-  which passes, and on ``alr_nbr``, which misses hold at BC by 12.8 ps on macro pins. Earlier
-  runs completed them on ``alr_regs``, with the earlier port delays, and on the range stage of
-  ``alr_cabac_hpc``, without the hold margin. ``alr_nal`` stopped in detailed routing at the
-  8 GiB memory cap, ``alr_fetch`` at MAX_WIDTH 1920 was stopped in detailed routing at the end
-  of the time available, and the bin window of ``alr_cabac_hpc`` was not started (see Layout). No
-  second attempt was made at ``alr_nbr``, and neither ``alr_regs`` nor the range stage was
-  repeated with the present settings. The gate-level simulation of the
-  synthesized netlists is described in the verification manual.
+* Placement, routing and the fast corner were completed with the present settings on ``alr_rc`` and
+  on ``alr_nbr``, which pass. Earlier runs completed them on ``alr_regs``, with the earlier port
+  delays, and on the range stage of ``alr_cabac_hpc``, without the hold margin. The second attempt
+  at ``alr_nal`` was stopped by the kernel in detailed routing when the machine ran out of memory,
+  and that at ``alr_fetch`` at MAX_WIDTH 1920 stopped in global routing with a placement error. The
+  bin window of ``alr_cabac_hpc`` was not started (see Layout), and neither ``alr_regs`` nor the
+  range stage was repeated with the present settings. The gate-level simulation of the synthesized
+  netlists is described in the verification manual.
