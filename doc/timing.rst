@@ -546,21 +546,19 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Reason
    * - ``alr_nal``
      - 31,664
-     - Not finished after two attempts. The second was stopped by the kernel in the second
-       pass of detailed routing, when the shared machine ran out of memory with 9.0 GiB
-       resident in the router, below its 11 GB cap. Its first pass ended with 7,165
-       violations. No setup or hold endpoint failed
-       after global routing (worst WC setup +18.3 ps). The first attempt ran out of the 8 GiB
-       memory cap in its first routing pass, after missing setup by 66.7 ps on ``o_busy``.
+     - Not finished after two attempts. The second was stopped by the kernel in the second pass of
+       detailed routing, when the shared machine ran out of memory with 9.0 GiB resident in the
+       router, below its 11 GB cap. Its first pass ended with 7,165 violations. No setup or hold
+       endpoint failed after global routing (worst WC setup +18.3 ps). The first attempt ran out of
+       the 8 GiB memory cap in its first routing pass, after missing setup by 66.7 ps on ``o_busy``.
    * - ``alr_fetch`` at MAX_WIDTH 1920
      - 21,595, from the synthesis step of ``make pnr`` (39,411 at MAX_WIDTH 7680)
      - Not finished after two attempts. The second stopped in global routing, where detailed
-       placement could not place one of the buffers of the slew repair (DPL-0036). After clock
-       tree synthesis three endpoints missed
-       setup at WC by up to 140.1 ps (-412.5 ps in total), from the read addresses through the
-       row buffer arbiter to the read readies, port to port, which needs an RTL change. The
-       first attempt was stopped in its first routing pass, after missing setup by 180.2 ps on
-       ``o_busy``.
+       placement could not place one of the buffers of the slew repair (DPL-0036). After clock tree
+       synthesis three endpoints missed setup at WC by up to 140.1 ps (-412.5 ps in total), from the
+       read addresses through the row buffer arbiter to the read readies, port to port, which needs
+       an RTL change. The first attempt was stopped in its first routing pass, after missing setup
+       by 180.2 ps on ``o_busy``.
    * - ``alr_cabac_hpc_window``
      - 13,196
      - Not started, because the second attempts at ``alr_nal``, ``alr_fetch`` and ``alr_nbr``
