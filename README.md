@@ -149,7 +149,7 @@ state of the RTL they were taken on.
 | --- | --- | --- |
 | `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,047 cells, 108 macros | -63.4 ps on one endpoint, `o_prdata[13]` (STATUS.BUSY); every other endpoint meets, next worst +21.0 ps in `alr_rec` | `make synth` |
 | `alr_regs`, idle flags registered before STATUS.BUSY | +261.3 ps | `make synth SYN_UNIT=regs` |
-| `alr_fetch` | +93.5 ps | `make synth SYN_UNIT=fetch` |
+| `alr_fetch`, no input path to `o_busy` through the arbiter | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
 | `alr_fd`, restarting loop with c = 4, 166,870 cells | +169.4 ps | `make synth SYN_UNIT=fd` |
@@ -158,7 +158,7 @@ state of the RTL they were taken on.
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
 | `alr_cabac`, 148,186 cells | +206.5 ps | `make synth SYN_UNIT=cabac` |
-| `alr_nal` | +9.1 ps | `make synth SYN_UNIT=nal` |
+| `alr_nal`, no path from `i_ring_rdptr` to `o_busy` | +150.2 ps | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
 and no router DRC violation in the passing rows. Slacks are worst setup and hold, power is
@@ -168,10 +168,10 @@ OpenSTA's at WC for information (`doc/timing.rst`, Layout).
 | --- | --- | --- | --- | --- | --- |
 | `alr_rc` | 23,151 | +25.9 / +46.9 ps | +402.4 / +8.8 ps | 5.02 mW | pass |
 | `alr_regs`, earlier port delays | 22,140 | +69.4 / +62.0 ps | +488.9 / +10.0 ps | 2.42 mW | pass |
-| `alr_nbr` | 5,130 | +63.0 / +58.7 ps | +405.2 / -12.8 ps | 10.00 mW | fail, BC hold |
+| `alr_nbr`, second attempt | 6,016 | +61.8 / +93.8 ps | +400.7 / +3.7 ps | 10.00 mW | pass |
 | `alr_cabac_hpc_range` | 4,841 | +47.6 / +17.5 ps | +651.9 / -1.5 ps | 1.88 mW | fail, BC hold |
 
-`alr_nal` and `alr_fetch` at MAX_WIDTH 1920 did not finish (see known issues). Blocks past
+`alr_nal` and `alr_fetch` at MAX_WIDTH 1920 did not finish after two attempts (see known issues). Blocks past
 40,000 cells are laid out unit by unit: `alr_cabac_hpc` as its range stage and its bin window,
 and `alr_fetch` at MAX_WIDTH 1920.
 
@@ -279,18 +279,25 @@ its reason.
   `alr_fetch`). Every other endpoint meets, with +21.0 ps in `alr_rec` the next worst and
   +334.6 ps at the worst clock gate enable.
 - `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc` (23,151 cells placed, WC setup
-  and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation) and for `alr_regs`,
-  whose run used the earlier port delays and has not been repeated. `alr_nbr` misses hold at BC
-  by 12.8 ps on 57 pins of its RAM macros (-202.0 ps in total) after one attempt, because the
-  routed clock reaches the macros later than the estimate that hold was repaired on. `alr_nal`
-  has no finished layout, because its detailed router passed the 8 GiB memory cap, and after
-  global routing it missed setup at WC by 66.7 ps from `i_ring_rdptr` to `o_busy`. `alr_fetch`
-  at MAX_WIDTH 1920 was stopped in detailed routing, after global routing had left five WC
-  setup endpoints down to -180.2 ps from `i_cd_rb_addr` to `o_busy` through the row-buffer
-  arbiter. Both of these port-to-port paths need an RTL change. The range stage of
+  and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation), for `alr_nbr` in its
+  second attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers, BC hold
+  +3.7 ps) and for `alr_regs`, whose run used the earlier port delays and has not been repeated.
+  `alr_nal` has no finished layout after two attempts. The second, on the RTL without the path
+  from `i_ring_rdptr` to `o_busy`, met setup and hold after global routing (+18.3 ps at WC), and
+  its router was killed by the kernel in its second pass when the shared machine ran out of
+  memory (9.0 GiB resident, 7,165 violations after the first pass). `alr_fetch` at MAX_WIDTH
+  1920 has no finished layout after two attempts. The `o_busy` paths are gone, but after clock
+  tree synthesis three read readies miss WC setup by up to 140.1 ps (-412.5 ps in total) from
+  the read addresses through the row-buffer arbiter to `o_cd_rb_ready`, port to port, which
+  needs an RTL change (a request register ahead of the arbiter), and global routing stopped
+  with a placement error (DPL-0036) at the first row-buffer bank. The range stage of
   `alr_cabac_hpc` missed BC hold by 1.5 ps in its second attempt, before the flow's 10 ps hold
-  margin, and its bin window was not laid out. The larger units are listed with their cell
-  counts in `doc/timing.rst` (Layout).
+  margin, and was not repeated. Its bin window was not laid out. The larger units are listed
+  with their cell counts in `doc/timing.rst` (Layout).
+- `alr_nal` keeps its clock running while a chunk waits for ring space, because a stopped unit
+  could see the read pointer move only through a path from the port to `o_busy`. `alr_fetch`
+  asks for its clock while a queued beat waits for the row-buffer arbiter and while an active
+  line has a free burst slot, so `o_busy` stays high after a read error until the abort.
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch`
   at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
