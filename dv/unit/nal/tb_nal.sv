@@ -742,6 +742,8 @@ module tb_nal;
   task automatic check_reports();
     forever begin
       @(posedge clk);
+      // outputs are undefined until the first clock edge in reset
+      if (!rst_n) continue;
       if (write_error) error_pulses++;
       if (report_valid) begin
         reports_seen++;
