@@ -1297,12 +1297,11 @@ beat, a padding step, a count moving between its stages, a count taken by ``alr_
 issued, an address, data beat or response handshake, a frame report, an error pulse,
 ``i_ring_restart`` and the resynchronisation after an abort. A count waiting on ``i_cap_ready``
 needs no clock. The clock
-stays stopped while a slice waits for coder bytes and while bytes wait behind a full FIFO or a
-stalled AXI channel. It runs while a chunk waits for ring space, because the free space is
-recomputed from ``i_ring_rdptr`` two cycles behind it and a stopped writer could only see a move
-of the read pointer through a path from that port to ``o_busy``. A chunk that has its space and
-waits only for an AXI handshake lets the clock stop, because the space it saw can only grow
-while the host reads.
+stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
+stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
+``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
+the read pointer differs from the one last sampled, and for the following cycle in which the
+free count catches up.
 
 The header bit accumulator loads only when a field is placed or a byte leaves it. The registers
 below load in every clocked cycle.
@@ -1313,18 +1312,25 @@ Register                                          Module            Reason
 ``state_r``                                       ``alr_nal``       Slice sequencing state
 ``step_r``, ``acc_length_r``, ``frame_start_r``,  ``alr_nal_hdr``   Header step and bit count,
 ``vcl_r``, ``out_valid_r``                                          output valid
-``report_valid_r``, ``write_error_r``             ``alr_nal_axi``   Report and error pulses
+``free_stale_r``, ``report_valid_r``,             ``alr_nal_axi``   Free-space wake-up, report
+``write_error_r``                                                   and error pulses
 ================================================= ================= ==========================
 
-``gap_r`` and ``free_r`` load in every clocked cycle in which a chunk is offered, because the
-host may move its read pointer in any cycle. The hold after a burst is issued covers the move of
-the issue point.
+``gap_r``, ``free_r`` and ``rdptr_r`` load in every cycle in which a chunk is offered, because
+the host may move its read pointer in any cycle. The wake-up compares ``i_ring_rdptr`` with
+``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
+``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
+point.
 
 Writer timing
 ~~~~~~~~~~~~~
 
 ``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same conditions as
-the coder.
+the coder, on an earlier form of the present RTL in which the read pointer reached only
+``gap_r`` and the writer kept its clock while a chunk waited for ring space. That form lost two
+slice NAL units of the stream in ``nal.bursty`` with ``SEED=3`` and was withdrawn before its
+cause was found, so the present ``alr_nal_axi`` wakes on a move of the read pointer as
+described above, and the present unit has not been synthesized alone.
 
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
@@ -1341,8 +1347,9 @@ The worst path runs from the item kind of ``i_out_item`` through the slice start
 the busy terms to ``o_busy``, port to port, so it has only 40% of the period. The netlist has
 31,664 cells and 4,291 um2.
 
-Every input reaches ``o_busy`` through a handshake or a decode of a few gates and that OR, and
-the read pointer reaches only ``gap_r``. The beat assembler gates its take with ``i_flush`` and
+In that form every input reached ``o_busy`` through a handshake or a decode of a few gates and
+that OR. The present RTL adds the compare of ``i_ring_rdptr`` with ``rdptr_r`` to those inputs.
+The beat assembler gates its take with ``i_flush`` and
 leaves its ready alone, and the header generator applies a start after its step logic. Without
 these two, ``i_flush`` and the coder's item ran through the escaper and the header steps into
 ``o_busy`` and missed the period. While the wake-up compared the read pointer with its last

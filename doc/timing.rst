@@ -105,8 +105,9 @@ Whole design
 ``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was last run on the RTL
 with the restarting loop, the macroblock size limit, the coder's first-group snapshot, the write
 data queue of ``alr_nal_axi`` and the wider hold pointers of ``alr_cabac_hold``. It predates
-three later changes: the input paths of ``alr_nal_axi`` and ``alr_fetch_axi`` to ``o_busy`` were
-cut, the abort of ``alr_nal_beat`` moved from its ready to its take, and the idle flags of the
+three later changes: the input paths of ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl``
+to ``o_busy`` were shortened, the abort of ``alr_nal_beat`` moved from its ready to its take, and
+the idle flags of the
 units were registered in front of STATUS.BUSY in ``alr_regs`` (below). The memory of the flow
 was capped at 16 GB by ``prlimit --as`` and the run was at nice level 5 on the shared eight-core
 machine under a load of 10 to 20. Synthesis took 2 hours 9 minutes, most of it the mapping by
@@ -234,7 +235,9 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    input select and multiply
                                                    (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
-``alr_nal``     31,664   4,291        +150.2       ``i_out_item[126]`` to ``o_busy``
+``alr_nal``     31,664   4,291        +150.2       ``i_out_item[126]`` to ``o_busy``, on the
+                                                   withdrawn form of ``alr_nal_axi`` (Writer
+                                                   timing in the entropy manual)
 ``alr_cabac``   148,186  21,169       +206.5       stage 2 range loop, ``u_hpc.u_range`` lane 0
                                                    ``unit_in[6]`` to ``unit_in[3]``
 =============== ======== ============ ============ ================================================
@@ -504,8 +507,12 @@ left five endpoints failing at WC on estimated wires, the worst at -180.2 ps fro
 ``i_cd_rb_addr[14]`` to ``o_busy`` through the row buffer arbiter. It was stopped in the first
 pass of detailed routing at the end of the time available.
 
-The second attempts ran on the RTL in which no input reaches ``o_busy`` through more than a
-handshake or a decode of a few gates (see Units alone). They ran the flow of ``make pnr`` with the
+The second attempts ran on the RTL in which no input reached ``o_busy`` through more than a
+handshake or a decode of a few gates (see Units alone). For ``alr_nal`` that RTL kept the
+writer's clock while a chunk waited for ring space, so that the read pointer reached only
+``gap_r``. That form lost two slice NAL units in ``nal.bursty`` with ``SEED=3`` and was
+withdrawn, so the present ``alr_nal`` again wakes on a compare of ``i_ring_rdptr`` with its last
+sample, and the second layout of ``alr_nal`` is not of the present RTL. They ran the flow of ``make pnr`` with the
 same variables in two parts, at nice level 10 with ``JOBS=2``, under a load average between 10
 and 20. Up to global routing the two blocks ran side by side, with the memory capped at 5.5 GB
 for ``alr_nal`` and 6 GB for ``alr_fetch``. The rest of ``alr_nal`` then ran alone under 11 GB,
@@ -614,8 +621,8 @@ Not run
 -------
 
 * The whole design has not been synthesized since the idle flags were registered in front of
-  STATUS.BUSY in ``alr_regs``, the input paths of ``alr_nal_axi`` and ``alr_fetch_axi`` to
-  ``o_busy`` were cut and the abort of ``alr_nal_beat`` moved to its take (about 2 hours 10
+  STATUS.BUSY in ``alr_regs``, the input paths of ``alr_nal_hdr``, ``alr_fetch_axi`` and
+  ``alr_fetch_ctl`` to ``o_busy`` were shortened and the abort of ``alr_nal_beat`` moved to its take (about 2 hours 10
   minutes a run).
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from

@@ -2002,7 +2002,8 @@ Figures
 ~~~~~~~
 
 The figures below were measured on 2026-12-21 by ``make coverage JOBS=3``, on the RTL before
-the changes of ``alr_nal_axi`` and ``alr_fetch_axi`` that cut their input paths to ``o_busy``
+the changes of ``alr_nal_beat``, ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl`` that
+shortened their input paths to ``o_busy``
 and without the variants ``cabac.hold_full`` and ``top.write_stall``, which were added after
 the run. ``top.stop_points`` was written after that run had started. A
 later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script

@@ -77,7 +77,10 @@ module alr_nal_axi
   logic          [              1:0] hold_r;
   logic          [             31:0] gap_r;
   logic          [             31:0] free_r;
+  logic          [             31:0] rdptr_r;
   logic          [             31:0] gap;
+  logic                              rdptr_moved;
+  logic                              free_stale_r;
   logic                              free_ok;
   logic                              issue;
   logic                              aw_done;
@@ -117,15 +120,30 @@ module alr_nal_axi
   logic                              unused_bresp;
   logic                              unused_wq_count;
 
-  assign pending = bq_count + PENDING_W'(aw_valid_r);
+  assign pending     = bq_count + PENDING_W'(aw_valid_r);
 
   // free bytes between the issue point and the host read pointer, one byte kept empty
-  assign gap     = i_ring_rdptr + ~issue_offset_r;
+  assign gap         = i_ring_rdptr + ~issue_offset_r;
+
+  // The wake-up compares the read pointer itself rather than the gap, so that no adder lies
+  // between i_ring_rdptr and o_busy. A move of the issue point is covered by the hold.
+  assign rdptr_moved = i_ring_rdptr != rdptr_r;
 
   always_ff @(posedge i_clk) begin
     if (i_chunk_valid) begin
-      gap_r  <= gap;
-      free_r <= gap_r[31] ? gap_r + i_ring_size : gap_r;
+      gap_r   <= gap;
+      free_r  <= gap_r[31] ? gap_r + i_ring_size : gap_r;
+      rdptr_r <= i_ring_rdptr;
+    end
+  end
+
+  // the clock stops while a chunk waits for ring space, so a move of the read pointer must wake
+  // the unit for the two cycles in which the free count catches up
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_stale_r <= 1'b0;
+    end else begin
+      free_stale_r <= i_chunk_valid && rdptr_moved;
     end
   end
 
@@ -297,13 +315,9 @@ module alr_nal_axi
   assign o_committed = committed_r;
   assign o_claimed = aw_valid_r || wq_valid || w_active_r;
   assign o_drained = !aw_valid_r && !bq_valid && !wq_valid && !w_active_r && !w_valid_r;
-
-  // The clock runs while a chunk waits for ring space, so that the free count follows
-  // i_ring_rdptr with no path from the port to o_busy. A chunk that has space and waits for
-  // AXI only sleeps, and the space it saw can only grow while the host reads.
   assign o_busy = issue || aw_done || w_load || (w_valid_r && i_wready) || b_take || frame_done
       || report_valid_r || write_error_r || i_restart || i_sync
-      || (i_chunk_valid && ((hold_r != '0) || !free_ok))
+      || (i_chunk_valid && ((hold_r != '0) || rdptr_moved || free_stale_r))
       || (!i_chunk_valid && (hold_r != 2'd2));
   assign o_report_valid = report_valid_r;
   assign o_report = report_r;

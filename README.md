@@ -141,7 +141,7 @@ QP 12, 22, 27, 37 and 51.
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-run was made on the RTL before the input paths of `alr_nal` and `alr_fetch` to `o_busy` were cut
+run was made on the RTL before the input paths of `alr_nal` and `alr_fetch` to `o_busy` were shortened
 and before `alr_regs` registered the idle flags behind STATUS.BUSY, and the unit rows name the
 state of the RTL they were taken on.
 
@@ -158,7 +158,7 @@ state of the RTL they were taken on.
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
 | `alr_cabac`, 148,186 cells | +206.5 ps | `make synth SYN_UNIT=cabac` |
-| `alr_nal`, no path from `i_ring_rdptr` to `o_busy` | +150.2 ps | `make synth SYN_UNIT=nal` |
+| `alr_nal`, on a withdrawn form without the path from `i_ring_rdptr` to `o_busy`; the present unit not run alone | +150.2 ps | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
 and no router DRC violation in the passing rows. Slacks are worst setup and hold, power is
@@ -282,10 +282,11 @@ its reason.
   and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation), for `alr_nbr` in its
   second attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers, BC hold
   +3.7 ps) and for `alr_regs`, whose run used the earlier port delays and has not been repeated.
-  `alr_nal` has no finished layout after two attempts. The second, on the RTL without the path
-  from `i_ring_rdptr` to `o_busy`, met setup and hold after global routing (+18.3 ps at WC), and
-  its router was killed by the kernel in its second pass when the shared machine ran out of
-  memory (9.0 GiB resident, 7,165 violations after the first pass). `alr_fetch` at MAX_WIDTH
+  `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
+  the path from `i_ring_rdptr` to `o_busy` that was later withdrawn (below), met setup and hold
+  after global routing (+18.3 ps at WC), and its router was killed by the kernel in its second
+  pass when the shared machine ran out of memory (9.0 GiB resident, 7,165 violations after the
+  first pass). `alr_fetch` at MAX_WIDTH
   1920 has no finished layout after two attempts. The `o_busy` paths are gone, but after clock
   tree synthesis three read readies miss WC setup by up to 140.1 ps (-412.5 ps in total) from
   the read addresses through the row-buffer arbiter to `o_cd_rb_ready`, port to port, which
@@ -294,10 +295,15 @@ its reason.
   `alr_cabac_hpc` missed BC hold by 1.5 ps in its second attempt, before the flow's 10 ps hold
   margin, and was not repeated. Its bin window was not laid out. The larger units are listed
   with their cell counts in `doc/timing.rst` (Layout).
-- `alr_nal` keeps its clock running while a chunk waits for ring space, because a stopped unit
-  could see the read pointer move only through a path from the port to `o_busy`. `alr_fetch`
-  asks for its clock while a queued beat waits for the row-buffer arbiter and while an active
-  line has a free burst slot, so `o_busy` stays high after a read error until the abort.
+- The path from `i_ring_rdptr` through the read pointer compare of `alr_nal_axi` to `o_busy`
+  remains, port to port (66.7 ps short after global routing in the first layout of `alr_nal`;
+  inside `alr_top` it runs between registers and meets). A form that kept the writer's clock
+  while a chunk waited for ring space, so that the pointer reached only the free-space
+  registers, lost two slice NAL units of the stream in `nal.bursty` with `SEED=3` (113 of 115
+  NAL units found by ffmpeg) and was withdrawn before its cause was found. The present RTL
+  passes that case. `alr_fetch` asks for its clock while a queued beat waits for the row-buffer
+  arbiter and while an active line has a free burst slot, so `o_busy` stays high after a read
+  error until the abort.
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch`
   at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
@@ -318,7 +324,8 @@ its reason.
   requirements is not done.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (CI leaves about 14
   minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
-  `alr_nal_axi` and `alr_fetch_axi` that cut their input paths to `o_busy`. `top.targets` ends
+  `alr_nal_beat`, `alr_nal_hdr`, `alr_fetch_axi` and `alr_fetch_ctl` that shortened their input
+  paths to `o_busy`. `top.targets` ends
   with an error exit before its database is written. The reachable holes (`alr_chroma_out`
   lines 82 and 85 to 87, whose reachability has not been worked out, and `alr_nal` line 186 and
   `alr_nal_hdr` line 265, reachable under ring back-pressure but hit by neither `nal` variant)
