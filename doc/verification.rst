@@ -2187,9 +2187,9 @@ The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 
 (``top.perf``) each. The later run of ``top.stop_points`` alone took 51 s, because Verilator
 found the build for 7680 and 4 up to date.
 
-``make coverage`` cannot run inside ``.ci/run``. CI takes about 31 minutes without it and must
-stay under 45. The longest coverage build of ``tb_top`` took 18 minutes and the unit variants
-17 minutes, each more than the 14 minutes left. It runs outside CI, like ``make pnr``.
+``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
+34 min 43 s without it and must stay under 45. The longest coverage build of ``tb_top`` took 18
+minutes and the unit variants 17 minutes, each more than the 10 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation

@@ -322,8 +322,8 @@ its reason.
   reports with `written` set are read for, so that word is not fully defined while its valid is
   high. `alr_top` was not simulated at gate level, so the top-level gate-level test of the
   requirements is not done.
-- `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (CI leaves about 14
-  minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
+- `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (the last `.ci/run`
+  took 34 min 43 s, about 10 minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
   `alr_nal_beat`, `alr_nal_hdr`, `alr_fetch_axi` and `alr_fetch_ctl` that shortened their input
   paths to `o_busy`. `top.targets` ends
   with an error exit before its database is written. The reachable holes (`alr_chroma_out`
