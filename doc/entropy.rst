@@ -1279,14 +1279,15 @@ Header accumulator          6      Up to 40 bits held
 Abort and reset
 ~~~~~~~~~~~~~~~
 
-With ``i_flush`` high the writer accepts no items, issues no new burst and drops the chunks
-and frames it holds. A burst whose address is already valid completes its handshake, the
-data of every issued burst is sent and every response is awaited. The beat FIFO is emptied
-once no issued burst has beats left in it. When nothing is outstanding the fill and issue
-positions are reloaded from ``o_ring_wrptr`` and the committed count, and ``o_idle`` is high, so
-the next frame continues at the write pointer, in the partly written beat if there is one. A
-reset clears every register and restarts the ring at offset 0. ``i_ring_restart`` does the same
-for the offsets and counts, and an assertion checks that no burst is in flight when it comes.
+With ``i_flush`` high the writer accepts no items, issues no new burst and drops the chunks and
+frames it holds. A burst whose address is valid, including one issued in the cycle before the
+flush, completes its handshake, the data of every issued burst is sent and every response is
+awaited. The beat FIFO is emptied once no issued burst has beats left in it. When nothing is
+outstanding the fill and issue positions are reloaded from ``o_ring_wrptr`` and the committed
+count, and ``o_idle`` is high, so the next frame continues at the write pointer, in the partly
+written beat if there is one. A reset clears every register and restarts the ring at offset 0.
+``i_ring_restart`` does the same for the offsets and counts, and an assertion checks that no
+burst is in flight when it comes.
 
 Clock gating
 ~~~~~~~~~~~~

@@ -195,10 +195,12 @@ on no burst is issued (an address already offered stays valid until accepted), `
 stays high and all later beats are dropped, so the row being filled never completes and no
 further token of the frame is offered. The unit waits in this state for ``i_flush``.
 
-While ``i_flush`` is high the unit issues no new burst, keeps ``o_rready`` high and drops all
-beats up to the RLAST of each burst already issued. It clears the slot ring, the layout, the
-tokens, the beat queue and the read pipelines, and refuses new frames. ``o_idle`` is high only
-when no burst is in flight, no frame is being issued and no slot is in use.
+While ``i_flush`` is high the unit issues no new burst. An address issued in the cycle before
+the flush rises is presented in its first cycle and stays valid until accepted. The unit keeps
+``o_rready`` high and drops all beats up to the RLAST of each burst issued. It clears the slot
+ring, the layout, the tokens, the beat queue and the read pipelines, and refuses new frames.
+``o_idle`` is high only when no burst is in flight, no frame is being issued and no slot is in
+use.
 
 While ``i_rst_n`` is low, ``o_arvalid`` and ``o_rready`` are low, no port offers a ready or a
 token, and no row buffer bank is accessed. The last rule matters in the first cycle of a reset

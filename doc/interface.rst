@@ -183,7 +183,8 @@ Control registers
 Bits  Field       Access Reset Description
 ===== =========== ====== ===== ==============================================================
 0     ABORT       WO     0     Writing 1 starts an abort. Writing 0 has no effect, and so has
-                               a write while an abort is in progress.
+                               a write while an abort is in progress, including one whose
+                               access phase ends at the edge that ends the abort.
 ===== =========== ====== ===== ==============================================================
 
 **STATUS**
@@ -344,7 +345,7 @@ The push is refused with ERROR.PUSH_INVALID when any of these holds:
 * RC_ENABLE is 1 and QP_MAX is above 51 or QP_MIN is above QP_MAX,
 * BYTE_CAP is not 0 and below the job's floor (see `Byte cap floor`_),
 * the job has more slices than LEVEL_IDC allows (see `Slices per picture`_),
-* an abort is in progress.
+* an abort is in progress in the cycle in which the push completes.
 
 A push while four jobs are allocated is refused with ERROR.PUSH_FULL.
 
@@ -477,6 +478,12 @@ below it can be read at once. A frame ends with a partial 8-byte beat written wi
 the next frame continues in the same beat with strobes on its own bytes only. Frames are
 therefore packed without padding, and a frame starts at the offset given in its report.
 
+No interrupt marks progress in the ring, and a frame that is larger than the free space
+completes only if the host frees space while the frame is written. A host that frees space
+only when it takes frame reports must keep RING_SIZE above the bytes of every reported frame
+that it has not consumed plus the largest frame in work. A nonzero BYTE_CAP bounds that frame.
+Any other host must poll RING_WRPTR while frames are written.
+
 RING_BASE and RING_SIZE are accepted only while no job is allocated and no abort is in
 progress. An accepted write restarts the writer at offset 0 and sets RING_RDPTR and
 RING_WRPTR to 0. The ring must not wrap past the top of the 32-bit address space. This is not
@@ -503,9 +510,9 @@ READ_OUTSTANDING bursts are in flight. ARCACHE is 4'b0011 (normal, non-cacheable
 and ARPROT is 3'b000. RREADY is low only while the internal buffers are full.
 
 An RRESP of SLVERR or DECERR on any beat sets ERROR.READ_BUS_ERROR and starts an abort. OKAY
-and EXOKAY are both taken as success, and the data of the beat is used. During an abort no new
-burst is issued, and the data of every burst already issued is accepted and dropped up to its
-RLAST.
+and EXOKAY are both taken as success, and the data of the beat is used. During an abort,
+bursts are presented only as `Abort`_ allows, and the data of every burst presented is
+accepted and dropped up to its RLAST.
 
 AXI write manager
 -----------------
@@ -542,8 +549,9 @@ beat of the previous burst wrote, with strobes on the other bytes. Both bursts u
 interconnect keeps them in order as AXI requires for one ID.
 
 A BRESP of SLVERR or DECERR sets ERROR.WRITE_BUS_ERROR and starts an abort. OKAY and EXOKAY are
-both taken as success. During an abort no new burst address is issued, every data beat of an
-address already issued is sent, and the abort waits for every write response.
+both taken as success. During an abort, burst addresses are presented only as `Abort`_
+allows, every data beat of a presented address is sent, and the abort waits for every write
+response.
 
 Errors
 ------
@@ -569,9 +577,10 @@ Abort
 -----
 
 An abort is started by writing 1 to CTRL.ABORT, or by a read or write error response. It ends
-all work in the block. No new AXI burst is issued, the bursts already issued complete on the
-bus as described above, every unit drops its work and returns to idle, and no frame starts.
-STATUS.ABORTING is 1 for the whole abort.
+all work in the block. Every unit drops its work and returns to idle, and no frame starts. From
+the second cycle of the abort on, neither AXI manager presents a new burst. A burst issued in
+the cycle before the abort began can appear in its first cycle, and it completes like the
+bursts already issued, as described above. STATUS.ABORTING is 1 for the whole abort.
 
 The abort ends when every unit is idle and nothing is outstanding on either AXI port, and it
 lasts at least two cycles. At its end, every allocated job without a report gets one, with 0
@@ -680,9 +689,10 @@ resource in the same cycle. Where the order is free the table says so.
    * - Push and an abort
      - CTRL and JOB_PUSH are both register writes and never meet. When an error response
        starts an abort in the cycle in which a push completes, the push is accepted first and
-       its job reports FRAME_CANCELLED at the end of the abort. An abort that started earlier,
-       by CTRL or by an error response during the wait states of the push, makes the push
-       refused with ERROR.PUSH_INVALID.
+       its job reports FRAME_CANCELLED at the end of the abort. An abort still in progress in
+       the cycle in which the push completes makes it refused with ERROR.PUSH_INVALID. An
+       abort that has ended by then does not, even if it began during the wait states of the
+       push.
    * - W1C and a hardware set of the same bit
      - The set wins and the bit stays 1, so no event is lost. Other bits written with 1 are
        cleared. This holds for every bit of IRQ_STATUS and ERROR, whether a bus response, a
