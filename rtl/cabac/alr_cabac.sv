@@ -99,10 +99,6 @@ module alr_cabac
   desc_t                                        desc_head;
   logic        [              DESC_COUNT_W-1:0] desc_count;
   logic                                         pack_busy;
-  logic                                         upstream_idle;
-  logic                                         stage3_empty;
-  logic                                         seg_final;
-  logic                                         drain_r;
   logic                                         item_push;
   out_item_t                                    item;
   logic                                         item_ready;
@@ -126,23 +122,10 @@ module alr_cabac
   logic                                         reinit;
   logic        [                     PIX_W-1:0] token_pcm;
   logic                                         token_pcm_last;
-  logic                                         verdict_wait_r;
-  logic                                         seg_mb_end;
   logic                                         verdict_due;
-
-  // macroblocks between the front and the merge output whose verdict alr_se awaits
-  localparam int unsigned HEAVY_DEPTH = 32;
-  localparam int unsigned HEAVY_COUNT_W = $clog2(HEAVY_DEPTH + 1);
-  logic                          bins_waited;
-  logic                          run_long;
-  logic      [  HEAVY_DEPTH-1:0] heavy_r;
-  logic      [  HEAVY_DEPTH-1:0] heavy_nxt;
-  logic      [HEAVY_COUNT_W-1:0] heavy_count_r;
-  logic      [HEAVY_COUNT_W-1:0] heavy_kept;
-  logic                          run_taken;
-  logic                          run_end;
-  logic                          heavy_end;
-  pcm_info_t                     pcm_info;
+  logic                                         bins_waited;
+  logic                                         run_long;
+  pcm_info_t                                    pcm_info;
 
   alr_fifo #(
       .WIDTH(REG_GROUP_W),
@@ -434,68 +417,14 @@ module alr_cabac
       && (coded_count == '0) && merge_idle && (low_in_flight == '0) && !desc_push && !desc_valid
       && !pack_busy && !item_valid_r && hold_idle && !o_bits_valid && !restore && !recover_r;
 
-  // A segment that ends a slice must reach alr_nal without waiting for more bins, so stage 3
-  // keeps its clock from such a segment until it is empty.
-  assign upstream_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && !bin_valid && hpc_idle
-      && (coded_count == '0);
-  assign stage3_empty = !seg_valid && (low_in_flight == '0) && !desc_push && !desc_valid;
-  assign seg_final = seg_valid && ((seg.kind != SEG_BINS) || seg.stop);
-  assign seg_mb_end = seg_valid && (seg.kind == SEG_BINS) && seg.mb_end;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      drain_r <= 1'b0;
-    end else begin
-      drain_r <= seg_final || (drain_r && !stage3_empty);
-    end
-  end
-
-  // alr_se marks the last entry of each macroblock whose verdict it awaits
-  assign run_taken = bin_valid && bin_ready;
-  assign run_end   = run_taken && lane_bins[bin_count-1'b1].tag.mb_end;
-
-  always_comb begin
-    heavy_nxt  = seg_mb_end ? heavy_r >> 1 : heavy_r;
-    heavy_kept = heavy_count_r - HEAVY_COUNT_W'(seg_mb_end);
-    if (run_end) begin
-      heavy_nxt[$clog2(HEAVY_DEPTH)'(heavy_kept)] = bins_waited;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || restore) begin
-      heavy_r       <= '0;
-      heavy_count_r <= '0;
-    end else begin
-      heavy_r       <= heavy_nxt;
-      heavy_count_r <= heavy_kept + HEAVY_COUNT_W'(run_end);
-    end
-  end
-
-  // The verdict of a macroblock that alr_se waits for must not wait for the bins of the next
-  // one, because alr_se holds them back until it has the verdict. The clock therefore stays on
-  // until the last segment of such a macroblock has been counted.
-  assign heavy_end = seg_mb_end && heavy_r[0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || restore) begin
-      verdict_wait_r <= 1'b0;
-    end else begin
-      verdict_wait_r <= heavy_end || (verdict_wait_r && (low_in_flight != '0));
-    end
-  end
-
   // The clock runs only for a step that can be taken in this cycle. A verdict cycle is found
   // from the emit stage's registers, because the verdict itself comes late from the limit
   // compare. Work held up by alr_nal needs no clock until alr_nal takes an item, because every
   // stage after the merge has room.
-  // The last segments of a macroblock wait in stage 3 for the bins of the next one, which then
-  // push them out, so a macroblock does not pay for the depth of stage 3 on its own.
   assign o_busy = (i_reg_valid && o_reg_ready) || (i_byp_valid && o_byp_ready) || front_busy
       || (hpc_busy && !(result_valid && !coded_ready)) || verdict_due || restore || settle
       || hold_busy || (item_valid_r && hold_ready)
-      || ((!upstream_idle || seg_final || drain_r || heavy_end || verdict_wait_r || recover_r)
-      && (merge_busy || (low_in_flight != '0) || (desc_valid && item_ready)));
+      || merge_busy || (low_in_flight != '0) || (desc_valid && item_ready);
 
 `ifndef SYNTHESIS
   a_desc_room :
@@ -528,16 +457,16 @@ module alr_cabac
   ))
   else $error("output item changed while stalled");
 
-  a_heavy_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || restore)
-    run_end |-> 32'(heavy_kept) < HEAVY_DEPTH)
-  else $error("weight flags of too many macroblocks");
-
   // flags of the macroblocks whose end has passed the front and whose verdict is owed
-  logic        [HEAVY_DEPTH-1:0] owed_waited_r;
-  logic        [HEAVY_DEPTH-1:0] owed_waited_nxt;
-  int unsigned                   owed_count_r;
-  int unsigned                   owed_kept;
+  localparam int unsigned OWED_DEPTH = 32;
+  logic        [OWED_DEPTH-1:0] owed_waited_r;
+  logic        [OWED_DEPTH-1:0] owed_waited_nxt;
+  int unsigned                  owed_count_r;
+  int unsigned                  owed_kept;
+  logic                         run_end;
+
+  // alr_se marks the last entry of each macroblock whose verdict it awaits
+  assign run_end = bin_valid && bin_ready && lane_bins[bin_count-1'b1].tag.mb_end;
 
   always_comb begin
     owed_waited_nxt = o_verdict_valid ? owed_waited_r >> 1 : owed_waited_r;
@@ -561,11 +490,6 @@ module alr_cabac
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_verdict_valid && o_verdict_pcm |-> owed_count_r == 0 || owed_waited_r[0])
   else $error("abort of a macroblock whose verdict alr_se does not await");
-
-  a_heavy_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || restore)
-    seg_mb_end |-> heavy_count_r != '0)
-  else $error("macroblock end without its weight");
 
   a_out_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
