@@ -194,8 +194,8 @@ module alr_fetch_axi
   assign o_rready       = i_rst_n && (i_flush || error_r || wr_ready);
   assign r_take         = i_rvalid && o_rready;
   assign r_last         = r_take && i_rlast;
-  assign r_error        = r_take && i_rresp[1] && !i_flush;
-  assign o_read_error   = r_error && !error_r;
+  assign r_error        = r_take && i_rresp[1];
+  assign o_read_error   = r_error;
   assign head_last_beat = (beat_r == head.len);
 
   always_ff @(posedge i_clk) begin
@@ -257,7 +257,6 @@ module alr_fetch_axi
 `ifndef SYNTHESIS
   // bursts owed by the interconnect, counted at the ports
   logic [OUTSTANDING_W:0] owed_r;
-  logic [            1:0] errors_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,22 +266,14 @@ module alr_fetch_axi
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      errors_r <= '0;
-    end else if (o_read_error && (errors_r != 2'd3)) begin
-      errors_r <= errors_r + 1'b1;
-    end
-  end
-
   a_burst_matched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(outstanding) == 32'(owed_r) + 32'(ar_valid_r))
   else $error("%0d bursts queued, %0d owed", outstanding, owed_r);
 
-  a_error_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) errors_r <= 2'd1)
-  else $error("read error reported twice");
+  a_error_beat_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_error |-> !wr_push)
+  else $error("error beat written to the row buffer");
 
   a_outstanding_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding) <= READ_OUTSTANDING)

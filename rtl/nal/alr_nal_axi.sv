@@ -111,7 +111,6 @@ module alr_nal_axi
   logic                              b_take;
   logic          [             31:0] wrptr_r;
   logic          [             31:0] committed_r;
-  logic                              error_sent_r;
   logic                              write_error_r;
   logic                              report_valid_r;
   frame_report_t                     report_r;
@@ -273,16 +272,10 @@ module alr_nal_axi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_sent_r   <= 1'b0;
       write_error_r  <= 1'b0;
       report_valid_r <= 1'b0;
     end else begin
-      write_error_r <= b_take && i_bresp[1] && !error_sent_r;
-      if (b_take && i_bresp[1]) begin
-        error_sent_r <= 1'b1;
-      end else if (i_sync) begin
-        error_sent_r <= 1'b0;
-      end
+      write_error_r  <= b_take && i_bresp[1];
       report_valid_r <= frame_done;
     end
   end
