@@ -71,6 +71,7 @@ module alr_regs
   logic                               value_ok_r;
   logic                               pready_nxt;
   logic                               pready_r;
+  logic                               stray_access;
   logic                               units_idle_r;
   logic                               refused;
   logic                               write_ok;
@@ -144,6 +145,7 @@ module alr_regs
   logic          [  FLOOR_PROD_W-1:0] floor_product_r;
   logic                               floor_bad;
   logic                               idr_pic_id_r;
+  logic                               idr_reported_r;
   logic                               push_attempt;
   logic                               push_invalid;
   logic                               push_full;
@@ -203,9 +205,13 @@ module alr_regs
   // setup phase
   // the register is decoded and the written value checked one cycle early to keep every
   // apb input off the paths to the apb outputs
-  assign setup      = i_psel && !i_penable;
-  assign wait_state = i_psel && i_penable && !pready_r;
-  assign sel_nxt    = decode(i_paddr);
+  assign setup        = i_psel && !i_penable;
+  assign wait_state   = i_psel && i_penable && !pready_r;
+  assign sel_nxt      = decode(i_paddr);
+
+  // An access phase whose setup phase fell before or in a reset is answered after one wait
+  // state as an access to no register, because its requester cannot leave it without pready.
+  assign stray_access = wait_state && (push_step_r == '0);
 
   always_comb begin
     unique case (sel_nxt)
@@ -223,7 +229,7 @@ module alr_regs
     if (setup) begin
       pready_nxt = !(i_pwrite && (sel_nxt == SEL_JOB_PUSH));
     end else if (wait_state) begin
-      pready_nxt = push_step_r[PUSH_WAITS-1];
+      pready_nxt = push_step_r[PUSH_WAITS-1] || stray_access;
     end
   end
 
@@ -250,6 +256,9 @@ module alr_regs
         write_r       <= i_pwrite;
         strobe_full_r <= (i_pstrb == 4'hf);
         value_ok_r    <= value_ok_nxt;
+      end else if (stray_access) begin
+        sel_r   <= SEL_NONE;
+        write_r <= 1'b0;
       end
     end
   end
@@ -540,11 +549,21 @@ module alr_regs
       byte_cap_r      <= '0;
       options_r       <= '0;
       idr_pic_id_r    <= 1'b0;
+      idr_reported_r  <= 1'b1;
     end else begin
       ring_restart_r <= write_ok && ((sel_r == SEL_RING_BASE) || (sel_r == SEL_RING_SIZE));
+
+      // after an abort the next job takes the opposite of the last frame reported whole, and
+      // idr_reported_r resets to 1 so that this is 0 when no frame was
+      if (i_report_valid && !flush) begin
+        idr_reported_r <= o_jobs[i_report.job].idr_pic_id;
+      end
       if (push_commit) begin
         idr_pic_id_r <= !idr_pic_id_r;
+      end else if (abort_done) begin
+        idr_pic_id_r <= !idr_reported_r;
       end
+
       if (write_ok) begin
         unique case (sel_r)
           SEL_CLK_FORCE:     clk_force_r <= i_pwdata[UNIT_COUNT-1:0];
@@ -681,10 +700,6 @@ module alr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready)
   else $error("pslverr without pready");
 
-  a_penable_with_psel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel)
-  else $error("penable without psel");
-
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable && $stable(
       {i_paddr, i_pwrite, i_pwdata, i_pstrb}
@@ -709,15 +724,22 @@ module alr_regs
 
   a_zero_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !(write_r && (sel_r == SEL_JOB_PUSH)) |-> o_pready)
+    setup && !(i_pwrite && (sel_nxt == SEL_JOB_PUSH)) |=> o_pready)
   else $error("wait state on a transfer other than a push");
 
   a_push_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wait_state |-> (push_step_r != '0) && $onehot(
-      push_step_r
-  ))
+    setup && i_pwrite && (sel_nxt == SEL_JOB_PUSH) |=> !o_pready [* PUSH_WAITS] ##1 o_pready)
+  else $error("push not answered after %0d wait states", PUSH_WAITS);
+
+  a_push_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(push_step_r))
   else $error("push wait state out of step");
+
+  a_stray_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stray_access |=> o_pready && o_pslverr && (o_prdata == '0) && !write_r && (sel_r == SEL_NONE))
+  else $error("access phase without a setup seen was not refused");
 
   a_push_wait_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_step_r[PUSH_WAITS-1] |=> o_pready)

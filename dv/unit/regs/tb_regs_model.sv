@@ -89,6 +89,7 @@ module tb_regs_model
   int unsigned        count;
   logic        [ 1:0] frame_seq;
   bit                 idr;
+  bit                 idr_reported;
   logic        [ 2:0] irq_status;
   logic        [ 4:0] error_bits;
   bit                 irq_out;
@@ -168,6 +169,7 @@ module tb_regs_model
     count         = 0;
     frame_seq     = 0;
     idr           = 0;
+    idr_reported  = 1;
     irq_status    = 0;
     error_bits    = 0;
     irq_out       = 0;
@@ -575,6 +577,7 @@ module tb_regs_model
       slot[report_job].offset   = report.start_offset;
       slot[report_job].bytes    = report.bytes;
       slot[report_job].status   = report.status;
+      idr_reported              = slot[report_job].job.idr_pic_id;
       reports++;
     end
 
@@ -609,6 +612,7 @@ module tb_regs_model
       aborts++;
     end else if (abort_end) begin
       aborting = 0;
+      idr      = !idr_reported;
     end
   endfunction
 
