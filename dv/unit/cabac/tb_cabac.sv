@@ -5,6 +5,7 @@ module tb_cabac;
   localparam int unsigned LONG_STALL_CYCLES = 300;
   localparam int unsigned HOLD_QUIET_CYCLES = 64;
   localparam int unsigned HOLD_STALL_LIMIT = 200_000;
+  localparam int unsigned PAUSE_LIMIT = 64;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -98,6 +99,16 @@ module tb_cabac;
   int          hold_points          [$];
   bit          hold_request = 1'b0;
   int          hold_stalls = 0;
+
+  // At a pause point both channels stop after the last bins of a macroblock, and its bit count
+  // and mark must come out without the bins of the next one.
+  int          pause_percent = 0;
+  int          pause_reg            [$];
+  int          pause_byp            [$];
+  int          pause_records        [$];
+  int          pauses_done = 0;
+  int          byp_position = 0;
+  int          pause_longest = 0;
 
   // expected output of the slices that are not cut
   slice_info_t expect_slice         [$];
@@ -325,6 +336,55 @@ module tb_cabac;
     end
   endtask
 
+  // pause points after macroblocks that are coded and neither withdrawn nor awaited
+  task automatic place_pauses();
+    int bypass = 0;
+    int records;
+    for (int s = 0; s < slice_count; s++) begin
+      records = bits_before[s];
+      for (int i = reg_first[s]; i < reg_first[s+1]; i++) begin
+        bypass += int'(reg_all[i].bypass_count);
+        if (trace_abort[s] != 0 || !reg_all[i].mb_end || reg_attempt[i]) continue;
+        records++;
+        if (i + 1 >= reg_first[s+1] || reg_all[i].waited || reg_attempt[i+1]) continue;
+        if (!(reg_all[i+1].kind inside {REG_BIN, REG_TERMINATE})) continue;
+        if ($urandom_range(99) >= pause_percent) continue;
+        pause_reg.push_back(i + 1);
+        pause_byp.push_back(bypass);
+        pause_records.push_back(records);
+      end
+    end
+  endtask
+
+  // Holds the regular channel at a pause point until the bypass channel has sent the bins of
+  // the macroblock. Until its bit count and mark are out, only cycles in which alr_nal could
+  // take an item and none is offered are counted, so output stalls and the bytes of earlier
+  // macroblocks in the hold do not count against the bound.
+  task automatic pause_regular(int index);
+    int waited = 0;
+    if (pauses_done >= pause_reg.size() || pause_reg[pauses_done] != index) return;
+    while (byp_position < pause_byp[pauses_done]) @(negedge clk);
+    while (!(bits_checked >= pause_records[pauses_done]
+        && marks_checked >= pause_records[pauses_done])) begin
+      if (waited == PAUSE_LIMIT) begin
+        fail($sformatf(
+             "pause %0d: bit count %0d and mark not out after %0d idle output cycles, %0d counts and %0d marks out",
+             pauses_done,
+             pause_records[pauses_done],
+             PAUSE_LIMIT,
+             bits_checked,
+             marks_checked
+             ));
+        break;
+      end
+      @(posedge clk);
+      if (out_ready && !out_valid) waited++;
+      @(negedge clk);
+    end
+    if (waited > pause_longest) pause_longest = waited;
+    pauses_done++;
+  endtask
+
   function automatic int next_abort_start(int index);
     for (int s = 0; s < slice_count; s++) begin
       if (trace_abort[s] != 0 && reg_first[s] >= index) return reg_first[s];
@@ -369,6 +429,10 @@ module tb_cabac;
     end
     for (int i = 0; i < wait_verdict.size(); i++) begin
       int point = bypass ? wait_byp[i] : wait_reg[i];
+      if (point > index && point < stop) stop = point;
+    end
+    for (int i = 0; i < pause_reg.size(); i++) begin
+      int point = bypass ? pause_byp[i] : pause_reg[i];
       if (point > index && point < stop) stop = point;
     end
     return stop;
@@ -448,6 +512,7 @@ module tb_cabac;
         end
         channel_marks(index, 1'b0);
         if (index >= limit) break;
+        pause_regular(index);
         if (hold_points.size() != 0 && index == hold_points[0]) begin
           void'(hold_points.pop_front());
           drain_output();
@@ -502,6 +567,10 @@ module tb_cabac;
         if (trace_abort[s] != 0 && (abort_request || abort_active)) break;
         channel_marks(index, 1'b1);
         if (index >= limit) break;
+        byp_position = index;
+        for (int i = 0; i < pause_byp.size(); i++) begin
+          if (pause_byp[i] <= index) wait (pauses_done > i);
+        end
         gap(stall_percent / 3);
         size = 1 + $urandom_range(BYP_LANES - 1);
         if (index + size > limit) size = limit - index;
@@ -842,9 +911,11 @@ module tb_cabac;
     string dir;
     if (!$value$plusargs("build=%s", dir)) dir = ".";
     void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("pause=%d", pause_percent));
     read_trace({dir, "/trace.txt"});
     read_expect({dir, "/expect.txt"});
     index_slices();
+    place_pauses();
     $display("trace: %0d slices, %0d regular entries, %0d bypass bins, %0d expected bytes",
              slice_count, reg_all.size(), byp_all.size(), expect_bytes.size());
 
@@ -879,6 +950,14 @@ module tb_cabac;
            ));
     end
     if ($test$plusargs("hold_full")) check_hold_cover();
+    if (pause_percent != 0) begin
+      $display(
+          "%0d pauses after a macroblock, bit count and mark out within %0d idle output cycles",
+          pauses_done, pause_longest);
+      if (pauses_done != pause_reg.size() || pauses_done == 0) begin
+        fail($sformatf("%0d of %0d pauses passed", pauses_done, pause_reg.size()));
+      end
+    end
     $display("%0d macroblocks aborted and sent again as I_PCM", aborts_checked);
     $display("%0d macroblocks behind a long outstanding run found the long-run flag set",
              run_long_checked);
