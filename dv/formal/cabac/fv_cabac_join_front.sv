@@ -688,7 +688,8 @@ module fv_cabac_join_front
 `ifndef JOIN_SAFETY
       if (32'(cycle_r) >= DEADLINE) begin
         assert (closed_r && (bypass_r == bypass_total));
-        assert (u_core.upstream_idle);
+        assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0) && !u_core.bin_valid
+                && u_core.hpc_idle && (u_core.coded_count == '0));
       end
 `endif
     end
