@@ -478,31 +478,19 @@ descriptor or bit count leaving the emit stage, a descriptor taken by the packer
 item register can take its item, an item moved from the item register into the hold, and an
 item taken by ``alr_nal``. Work held up by ``alr_nal`` therefore
 needs no clock until ``alr_nal`` takes an item. A bypass bin waiting for its regular bin keeps
-no clock either. Between slices the packer keeps up to 7 bits, which need no clock. A verdict, each step of an abort and every read of the hold RAM are
-clocked.
+no clock either, and neither does a group of regular bins waiting for the bypass bins owed to
+the bin before it. Between slices the packer keeps up to 7 bits, which need no clock. A
+verdict, each step of an abort and every read of the hold RAM are clocked.
 
-Stage 3 (the merge, the low update, the emit stage and the packer) is not clocked for its own
-work while both input FIFOs, the front, stages 1 and 2 and the result FIFO are empty, except
-that the segment holding the end of a macroblock whose last entry carries ``waited`` keeps
-the clock until it has passed the emit stage, because ``alr_se`` waits for the verdict of such a
-macroblock before it sends more. The flag is taken as the macroblock's last bin leaves the
-front, and one flag per macroblock waits in a 32-entry queue until the macroblock's last
-segment leaves the merge. The descriptors of a macroblock then wait
-in the descriptor FIFO until the bins of the next macroblock arrive, and move on in the cycles
-that are clocked for those bins. Without the hold, every macroblock of a
-frame bound by the pixel pipeline would keep the clock after its last range result until its
-last segment had passed the whole depth of stage 3. A segment that ends a slice (a slice token, or the segment that holds the stop
-bit) is never held. From that segment on, stage 3 keeps its clock until it is empty, so the
-last bytes and the bin count of a slice reach ``alr_nal`` without waiting for the next slice.
-A cycle with ``o_bits_valid`` high and a cycle in which ``alr_nal`` takes an item are always
-clocked, because the unit on the other side sees each of them exactly once.
-
-The bit count of a macroblock can therefore wait for the first bins of the next macroblock of
-its slice. The row QP of ``alr_rc`` uses the bits through row r-2, and the macroblock after the
-last one of row r-2 never waits for a QP of row r, so the wait adds latency and no deadlock. In
-a frame one macroblock wide under target-bits rate control, macroblock r cannot take its QP
-before macroblock r-1 has reached the coder. A decision that needs the bit count of macroblock
-n must allow for one more macroblock between ``alr_rc`` and the count than the pipeline holds.
+Stage 3 (the merge, the low update, the emit stage, the descriptor FIFO and the packer) is
+clocked by its own work, whatever the stages before it hold. A segment issued or in flight
+always moves on, so the last segments of a macroblock leave without the bins of the next one.
+The bit count and the mark of macroblock n therefore never wait for a bin of macroblock n + 1,
+and the last bytes and the bin count of a slice never wait for the next slice. Under
+target-bits rate control in a frame one macroblock wide, the QP of macroblock n + 1 waits for
+the bit count of macroblock n, which always arrives. A cycle with ``o_bits_valid`` high and a
+cycle in which ``alr_nal`` takes an item are always clocked, because the unit on the other side
+sees each of them exactly once.
 
 Timing
 ~~~~~~
@@ -554,40 +542,28 @@ Both figures are measured by ``make test`` (``top.perf``), whose targets are at 
 per cycle at QP 22 and an enable duty of at most 70% at QP 37. The bins per cycle count
 regular, terminate and bypass bins over the cycles in which a bin channel is valid or
 ``alr_cabac`` is busy. The enable duty is the share of the frame interval in which the clock
-gate of ``alr_cabac`` is enabled, with the share of the encode time alone in parentheses.
+gate of ``alr_cabac`` is enabled, with the share of the encode time alone in parentheses. Each
+QP takes the 16 frames of the throughput list (verification manual, Throughput frames).
 
-========================= ======================================== ==================
-QP                        Frames                                   Enable duty
-========================= ======================================== ==================
-12                        ``edges_12``                             94.7% (94.7%)
-22                        ``textured_22``, ``bars_22``,            87.9% (88.9%)
-                          ``alternating_22``
-27                        ``mixed_27``, ``narrow_27``              99.1% (99.1%)
-37                        ``quadrants_37``, ``mandelbrot_37``      80.7% (83.6%)
-51                        ``diagonal_51``                          26.0% (38.2%)
-========================= ======================================== ==================
+=== ==================
+QP  Enable duty
+=== ==================
+12  95.0% (96.0%)
+22  92.2% (94.8%)
+27  88.5% (92.6%)
+37  79.6% (87.4%)
+51  60.4% (76.4%)
+=== ==================
 
-At QP 22 the coder takes 3.54 bins per cycle, so that target is met. The duty target at QP 37
-is missed. ``quadrants_37`` carries 552.4 bins per macroblock and is bound by entropy coding,
-at 3.77 bins per cycle. ``mandelbrot_37`` is bound by the pixel pipeline, and its 78.8 bins per
-macroblock at 2.53 bins per cycle take about 31 clocked cycles of each 56-cycle macroblock
-interval. To reach 70% with ``quadrants_37`` as it is, ``mandelbrot_37`` would have to be coded
-at more than 7 bins per cycle, while the range coder takes at most four regular bins a cycle
-(three when all four are MPS). Most frames at QP 12 to 27 are bound by entropy coding, so the
-coder is clocked for most of their window. A clocked cycle always takes a step (see Abort,
-idle and clock enable), and most take a transfer from ``alr_se``, so the clocked cycles of a
-frame bound by the pixel pipeline follow the rate at which ``alr_se`` forms the bins of a
-macroblock.
-
-Before the macroblock size limit the same run gave 3.71 bins per cycle at QP 22 and an enable
-duty of 76.4% at QP 37 (85.8% at QP 22). With the limit, while the first bins of every
-macroblock waited for stages 1 and 2 to empty, it gave 3.52 and 80.9%. Saving the contexts and
-the range at each macroblock's first group recovers only a small part of the difference, which
-lies mostly elsewhere. The clock is kept for the verdict of every awaited macroblock, and the
-output of a macroblock without a verdict is written into the hold RAM and read out after its
-commit, one item per clocked cycle, often after the coder has finished the macroblock's bins.
-While a first version of the hold stopped the packer at every mark until the held data had
-drained, the same run gave 3.09 bins per cycle at QP 22 and 82.7% at QP 37.
+At QP 22 the coder takes 3.61 bins per cycle, so that target is met. The duty target at QP 37
+is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
+``uniform_37`` with 1,448.5 bins per macroblock at 4.29 bins per cycle and ``quadrants_37`` with
+552.4 at 3.77, and the coder is clocked for most of their window. The other seven are bound by
+the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.41 bins
+per cycle). A clocked cycle always takes a step (see Abort, idle and clock enable), and most
+take a transfer from ``alr_se``, so the clocked cycles of a frame bound by the pixel pipeline
+follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cycles in which
+the last segments of each macroblock pass stage 3 on their own.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes

@@ -306,7 +306,7 @@ encoding rules, a macroblock that is not awaited is never aborted. It is resolve
 chunk is formed, and its slot is released.
 
 An awaited macroblock waits for its verdict. Its ``end_of_slice_flag`` entry carries ``waited``,
-which tells the coder to keep its clock for the verdict. Its END chunk carries a mark, on which
+which the coder's assertions use to check that no other macroblock is aborted. Its END chunk carries a mark, on which
 the regular queue sets a barrier after the macroblock's last entry, counted in entries. The
 transfer register never loads an entry behind the barrier, so no regular entry of the next
 macroblock leaves before the commit verdict removes the barrier. The bypass queue has no

@@ -758,7 +758,16 @@ Variant       Seed Slices Output stall  Purpose
                                         with nothing behind it
 ``hold_full`` 7    6      20%           The output hold full of committed words, and full with
                                         words not committed (``+hold_full``, see below)
+``pause``     8    12     none          Both channels stop after each macroblock that is neither
+                                        withdrawn nor awaited (``+pause=100``, see below)
 ============= ==== ====== ============= ==========================================================
+
+With ``+pause=P`` the testbench picks, with probability P%, macroblocks that are neither
+withdrawn nor awaited and are followed by another of their slice. After the last bins of such a
+macroblock both channels send nothing more until its bit count and its mark are out. Only the
+cycles in which ``i_out_ready`` is high and ``o_out_valid`` is low are counted, and the variant
+fails when 64 of them pass first. In the last run (``make test``, ``cabac.pause``) its 21 pauses
+took at most 21 such cycles.
 
 Output hold full
 ~~~~~~~~~~~~~~~~
@@ -1761,6 +1770,10 @@ Row  Present line              Job of the original line
 Rows 17, 18, 22, 23, 24, 28, 29, 47 and 50 are caught by their tests. Row 19 survives
 ``cabac.stall`` and is proved equivalent (below).
 
+Row 81 follows its line in ``alr_cabac`` after stage 3 got its clock from its own work alone.
+The drain flag whose end it tested is gone, and its fault, ``==`` and ``!=`` swapped on the test
+of the low pipeline, now sits on the busy term of stage 3, with its old and new text updated.
+
 Rows 41 and 61 follow their lines in ``alr_nal_beat`` after the abort moved from the ready of the
 beat assembler to its take. Each keeps its fault, ``&&`` to ``||`` after the first term, on the
 rewritten line, and its old and new text were updated with the line.
@@ -1785,12 +1798,10 @@ Total      82   46      36   73     8          1
 Two rows survived the variant first named for them and now name the variant that catches them.
 Row 31 keeps the valid bits of the inverse transform in ``alr_rec_inv`` through a flush or a
 reset alone. It survives ``loop.default`` and is caught in ``loop.schedule`` by the assertion
-``a_inv_chain`` of ``alr_rec``. Row 81 clears the flag that keeps the clock of the coder's stage
-3 on after a slice-ending segment as soon as the low pipeline holds a segment with no descriptor
-queued, instead of once stage 3 is empty, so the clock can stop with the end of the slice inside.
-It survives the four earlier variants of ``cabac``, and the variant ``cabac.short`` (two slices,
-no stalls, no bypass bins) was added for it. The faulty copy stops there with the second slice
-inside the coder until the testbench watchdog fails it.
+``a_inv_chain`` of ``alr_rec``. Row 81 stops the clock of the coder's stage 3 while the low
+pipeline holds a segment and nothing else in the coder can move, and runs it while that pipeline
+is empty. It survives ``cabac.short`` and is caught in ``cabac.pause``, where the faulty copy
+keeps the bit count of a macroblock inside the coder until 64 idle output cycles have passed.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1857,8 +1868,8 @@ and layouts shared its eight cores (a load of 14 to 25), starting from an empty 
      - 75 min 23 s
    * - Rows 78 to 82, in a run of their own beside the one above and without its compiler cache
      - 17 min 34 s
-   * - Row 31 on ``loop.schedule`` and row 81 on ``cabac.short``
-     - 87 s and 98 s
+   * - Row 31 on ``loop.schedule`` and row 81 on ``cabac.pause``
+     - 87 s and 20 s
    * - The ten rows brought back (17 to 19, 22 to 24, 28, 29, 47 and 50), at ``JOBS=8`` so four
        rows side by side, at a load of about 5
      - 2 min 40 s

@@ -116,14 +116,14 @@ is reported without failing the run.
 | Final bits of a macroblock sent on without its verdict, from its run and its own bits | at most 16,000 | at most 15,744 | `make bound` |
 | Push floor of a 176x144 job in one slice, and the frame at that cap | (stated, no target) | 13,663 bytes, 83 of 99 macroblocks reduced, 1,684 bytes written | `make test` (`top.cap`) |
 | Pixel-pipeline cycles per macroblock, average over the throughput list | at most 64 | 38.8 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 106 (missed) | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 107 (missed) | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.66 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.61 | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.3% / 29.4% / 33.2% / 76.0% (`alr_cabac` missed) | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.4% / 29.5% / 33.3% / 79.6% (`alr_cabac` missed) | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.5 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -180,7 +180,7 @@ and `alr_fetch` at MAX_WIDTH 1920.
 Each line is a feature not yet built, a missed target, a failing test or a known weakness, with
 its reason.
 
-- The pixel pipeline misses its maximum over the throughput list after two attempts: 106
+- The pixel pipeline misses its maximum over the throughput list after two attempts: 107
   cycles against 96 (`diagonal_51`, macroblock 16, the only macroblock above 96). It follows a
   loop that ran empty and is counted from its transfer into `alr_fd`, so its source and
   top-line loads and four round trips in series, each won by a later candidate, fall inside its
@@ -205,17 +205,14 @@ its reason.
   argued from the per-block bounds and not proved. The per-block bounds are checked to depth 52
   in `make formal`. Their induction step of depth 44 passed outside it, and the job with its own
   base case (`open/fd_sched_bound_induct.sby`) was not run to the end.
-- The enable duty of `alr_cabac` at QP 37 is 76.0% (target 70%), after two attempts. `quadrants_37` is bound by
-  entropy coding, and almost every clocked cycle of the coder takes a transfer from `alr_se`,
-  so gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by
+- The enable duty of `alr_cabac` at QP 37 is 79.6% (target 70%), after two attempts. Nine of
+  the 16 frames at QP 37 are bound by entropy coding, and almost every clocked cycle of the
+  coder takes a transfer from `alr_se` or moves the last segments of a macroblock through stage
+  3, so gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by
   less than one point and was not kept.
 - `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
   its plan, because it waits for the coder's verdict after every macroblock that could be
   withdrawn.
-- Stage 3 of the coder keeps no clock while the stages before it are empty, so the bit count of
-  a macroblock can wait for the first bins of the next macroblock of its slice. In a frame one
-  macroblock wide under target-bits rate control, macroblock r then gets its QP only once
-  macroblock r - 1 has reached the coder.
 - The 12-bin miter of the four-bin coder against the one-bin coder is not met, so the first
   proof of the requirements is unmet (`doc/verification.rst`, Coder miter, Composition for 12
   bins). Parts a and b and the order and content of part c are proved by induction in `make
@@ -342,7 +339,7 @@ its reason.
 - Mutant row 31 shows that the flush and reset of `loop.default` do not catch valid bits of the
   inverse transform kept through them. Only `loop.schedule` catches it.
 - A frame whose every macroblock passes the limit of 3,200 bits and is sent again as I_PCM
-  (`uniform_12`, 32 macroblocks) takes 1,841.8 cycles per macroblock over its frame interval
+  (`uniform_12`, 32 macroblocks) takes 1,840.9 cycles per macroblock over its frame interval
   (`top.perf`, column e2e/mb). Each macroblock is coded in full, withdrawn and coded again as
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
