@@ -621,34 +621,66 @@ are printed with their bound.
 Targets
 ~~~~~~~
 
-Every variant prints a verdict for each target over all its frames, and the ``top.targets``
-variant (``+targets``) fails when one is missed. In ``top.perf`` and ``top.targets`` the frames
-are the throughput frames, every one of them 256 pixels wide.
+Every variant prints a verdict for each target over all its frames, one line per target in the
+form ``TARGET <key> met|missed <figure> <limit>``, followed by a description. A target that no
+frame applies to is printed as missed, with the figure ``none``. The ``top.targets`` variant
+(``+targets``) fails when a target is missed. It counts the misses as one failure and runs on to
+its end, so a run whose only fault is the missed targets ends with ``TEST FAILED: 1 failures``.
+In ``top.perf`` and ``top.targets`` the frames are the throughput frames, every one of them 256
+pixels wide.
 
 Each target is taken over all the frames it applies to: the loop time averaged over their
 macroblocks, the bins per cycle as their bins over their coder cycles, and the duty as their
 enabled cycles over their frame intervals.
 
-============================================= ======================= ===========================
-Target                                        Frames                  Limit
-============================================= ======================= ===========================
-Average loop time                             256 pixels wide or more 64 cycles
-Maximum loop time                             256 pixels wide or more 96 cycles
-Average loop time of alternating frames       256 pixels wide or      64 cycles
-                                              more, every macroblock
-                                              of the other type than
-                                              the one before it
-CABAC bins per cycle                          QP 22                   at least 3
-Enable duty of alr_cd, alr_fd, alr_rec and    QP 37                   at most 70%
-alr_cabac
-Enabled cycles per macroblock of alr_fd and   QP 37                   at most 44 each
-of alr_rec
-============================================= ======================= ===========================
+================================= ========================= ======================= ===============
+Target                            Key                       Frames                  Limit
+================================= ========================= ======================= ===============
+Average loop time                 ``loop_average``          256 pixels wide or more 64 cycles
+Maximum loop time                 ``loop_max``              256 pixels wide or more 96 cycles
+Average loop time of alternating  ``alternating``           256 pixels wide or      64 cycles
+frames                                                      more, every macroblock
+                                                            of the other type than
+                                                            the one before it
+CABAC bins per cycle              ``bins_qp22``             QP 22                   at least 3
+Enable duty of alr_cd, alr_fd,    ``duty_cd_qp37``,         QP 37                   at most 70%
+alr_rec and alr_cabac             ``duty_fd_qp37``,
+                                  ``duty_rec_qp37``,
+                                  ``duty_cabac_qp37``
+Enabled cycles per macroblock of  ``enabled_fd_qp37``,      QP 37                   at most 44 each
+alr_fd and of alr_rec             ``enabled_rec_qp37``
+================================= ========================= ======================= ===============
 
 The loop time leaves out the cycles in which the loop is empty, such as the wait for a
 frame's first row, but it keeps the loading of a macroblock that arrives in an empty loop. In
 the ``top.narrow`` variant, with READ_OUTSTANDING 2, the loop runs empty while each row is
 fetched, and the first macroblock of every row counts from its transfer into alr_fd.
+
+Known failures
+~~~~~~~~~~~~~~
+
+``dv/known_failures.txt`` lists the variants that may fail, one line each with its reason. A
+listed variant still runs, and ``dv/bin/run_tests`` reports its failure as ``KNOWN`` without
+failing ``make test``. A variant that measures targets is listed with the field ``targets=``
+ahead of its reason, naming the keys of its missed targets, and the reason gives the figure of
+each. Such a variant is reported as ``KNOWN`` only when its run meets all of these conditions:
+
+* The build and the prepare step pass, and the simulation exits with 0 within its time limit.
+* The keys printed as missed are exactly the listed ones.
+* The log contains no ``%Error`` or ``%Fatal`` line, and it contains the count of missed targets
+  and ``TEST FAILED: 1 failures``.
+
+Any other outcome fails ``make test``, including a pass, a newly missed target and a listed
+target that is now met. A variant listed without the field is reported as ``KNOWN`` whatever
+makes it fail. ``dv/bin/mutants`` runs each row through ``dv/bin/run_tests``, so a fault that
+makes a listed variant miss another target, or fail in any other way, counts as killed.
+
+The rule was checked once, on 2026-12-22, with ``TESTS='^top\.targets$' JOBS=2 make test``.
+On this tree ``top.targets`` missed ``loop_max`` (106 against 96) and ``duty_cabac_qp37``
+(76.0% against 70%), and the run reported ``KNOWN top.targets  missed duty_cabac_qp37,
+loop_max`` and exited with 0. On a scratch copy with the bins-per-cycle target raised from 3 to 4
+(3.66 measured), the variant also missed ``bins_qp22``, and the run reported ``FAIL  top.targets
+missed targets not listed: bins_qp22`` and ``0 passed, 1 failed`` and exited with an error.
 
 Power
 ~~~~~
@@ -2008,10 +2040,9 @@ and without the variants ``cabac.hold_full`` and ``top.write_stall``, which were
 the run. ``top.stop_points`` was written after that run had started. A
 later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script
 merged it with the 53 databases of the first run. Every variant of the unit
-tests that compile RTL ran, and so did every top-level variant except ``top.targets``. That
-variant ends with an error exit before Verilator writes its database (see
-``dv/known_failures.txt``). It runs the same frames as ``top.perf``, and the script prints it
-as not measured.
+tests that compile RTL ran, and so did every top-level variant except ``top.targets``. In that
+run the variant stopped on an error exit before Verilator wrote its database, and the script
+printed it as not measured. It runs the same frames as ``top.perf``.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
 bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,

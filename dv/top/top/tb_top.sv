@@ -2701,7 +2701,7 @@ module tb_top;
 
   // measurements
   function automatic string verdict(bit met);
-    return met ? "met" : "MISSED";
+    return met ? "met" : "missed";
   endfunction
 
   function automatic void print_results(string title, result_t rows[$]);
@@ -2783,8 +2783,8 @@ module tb_top;
   endfunction
 
   // every variant prints the verdicts, and only the one that measures them fails on a miss
-  function automatic void target(string text, bit met);
-    $display("target %s: %s", text, verdict(met));
+  function automatic void target(string key, string figure, string limit, string text, bit met);
+    $display("TARGET %s %s %s %s  %s", key, verdict(met), figure, limit, text);
     targets_missed += int'(!met);
   endfunction
 
@@ -2801,6 +2801,8 @@ module tb_top;
     real   loop_enabled    [         2];
     real   mixed_cycles;
     real   mixed_intervals;
+    string key;
+    string limit;
     string text;
     loop_cycles     = 0.0;
     intervals       = 0.0;
@@ -2835,72 +2837,74 @@ module tb_top;
       end
     end
 
+    // loop time
+    limit = $sformatf("%0.0f", LOOP_AVERAGE_TARGET);
+    text  = "loop average, cycles per macroblock, at most";
     if (intervals == 0.0) begin
-      $display("target loop time: not measured, no frame of %0d pixels or wider", READ_BOUND_WIDTH);
-      targets_missed += int'(enforce_targets);
+      target("loop_average", "none", limit, {text, ", not measured"}, 1'b0);
     end else begin
-      text = $sformatf(
-          "loop average %0.1f cycles per macroblock, at most %0.0f",
-          loop_cycles / intervals,
-          LOOP_AVERAGE_TARGET
-      );
-      target(text, loop_cycles / intervals <= LOOP_AVERAGE_TARGET);
-      text = $sformatf("loop maximum %0.0f cycles, at most %0.0f", loop_max, LOOP_MAX_TARGET);
-      target(text, loop_max <= LOOP_MAX_TARGET);
+      target("loop_average", $sformatf("%0.1f", loop_cycles / intervals), limit, text,
+             loop_cycles / intervals <= LOOP_AVERAGE_TARGET);
     end
+    limit = $sformatf("%0.0f", LOOP_MAX_TARGET);
+    text  = "loop maximum, cycles, at most";
+    if (intervals == 0.0) begin
+      target("loop_max", "none", limit, {text, ", not measured"}, 1'b0);
+    end else begin
+      target("loop_max", $sformatf("%0.0f", loop_max), limit, text, loop_max <= LOOP_MAX_TARGET);
+    end
+    limit = $sformatf("%0.0f", LOOP_AVERAGE_TARGET);
+    text  = "loop average of frames alternating intra 16x16 and intra 8x8, at most";
     if (mixed_intervals == 0.0) begin
-      $display("target alternating loop time: not measured, no alternating frame of %0d pixels",
-               READ_BOUND_WIDTH);
-      targets_missed += int'(enforce_targets);
+      target("alternating", "none", limit, {text, ", not measured"}, 1'b0);
     end else begin
-      text = $sformatf(
-          "loop average of frames alternating intra 16x16 and intra 8x8 %0.1f cycles, at most %0.0f",
-          mixed_cycles / mixed_intervals,
-          LOOP_AVERAGE_TARGET
-      );
-      target(text, mixed_cycles / mixed_intervals <= LOOP_AVERAGE_TARGET);
+      target("alternating", $sformatf("%0.1f", mixed_cycles / mixed_intervals), limit, text,
+             mixed_cycles / mixed_intervals <= LOOP_AVERAGE_TARGET);
     end
-    if (coder_cycles == 0.0) begin
-      $display("target bins per cycle: not measured, no frame at qp %0d", BINS_QP);
-      targets_missed += int'(enforce_targets);
-    end else begin
-      text = $sformatf(
-          "bins per cycle at qp %0d %0.2f, at least %0.0f",
-          BINS_QP,
-          coded_bins / coder_cycles,
-          BINS_PER_CYCLE_TARGET
-      );
-      target(text, coded_bins / coder_cycles >= BINS_PER_CYCLE_TARGET);
-    end
-    if (frame_cycles == 0.0) begin
-      $display("target enable duty: not measured, no frame at qp %0d", DUTY_QP);
-      targets_missed += int'(enforce_targets);
-    end else begin
-      foreach (enabled[d]) begin
-        text = $sformatf(
-            "enable duty of %s at qp %0d %0.1f%%, at most %0.0f%%",
-            DUTY_NAME[d],
-            DUTY_QP,
-            100.0 * enabled[d] / frame_cycles,
-            100.0 * DUTY_TARGET
-        );
-        target(text, enabled[d] <= DUTY_TARGET * frame_cycles);
-      end
 
-      // fd and rec are budgeted in enabled cycles per macroblock
-      foreach (loop_enabled[d]) begin
-        text = $sformatf(
-            "enabled cycles per macroblock of %s at qp %0d %0.1f, at most %0.0f",
-            DUTY_NAME[d+1],
-            DUTY_QP,
-            loop_enabled[d] / duty_mbs,
-            ENABLED_PER_MB_TARGET
-        );
-        target(text, loop_enabled[d] <= ENABLED_PER_MB_TARGET * duty_mbs);
+    // coder rate
+    key   = $sformatf("bins_qp%0d", BINS_QP);
+    limit = $sformatf("%0.0f", BINS_PER_CYCLE_TARGET);
+    text  = $sformatf("bins per cycle at qp %0d, at least", BINS_QP);
+    if (coder_cycles == 0.0) begin
+      target(key, "none", limit, {text, ", not measured"}, 1'b0);
+    end else begin
+      target(key, $sformatf("%0.2f", coded_bins / coder_cycles), limit, text,
+             coded_bins / coder_cycles >= BINS_PER_CYCLE_TARGET);
+    end
+
+    // enable duty
+    limit = $sformatf("%0.0f%%", 100.0 * DUTY_TARGET);
+    foreach (enabled[d]) begin
+      key  = $sformatf("duty_%s_qp%0d", DUTY_NAME[d], DUTY_QP);
+      text = $sformatf("enable duty of %s at qp %0d, at most", DUTY_NAME[d], DUTY_QP);
+      if (frame_cycles == 0.0) begin
+        target(key, "none", limit, {text, ", not measured"}, 1'b0);
+      end else begin
+        target(key, $sformatf("%0.1f%%", 100.0 * enabled[d] / frame_cycles), limit, text,
+               enabled[d] <= DUTY_TARGET * frame_cycles);
       end
     end
+
+    // fd and rec are budgeted in enabled cycles per macroblock
+    limit = $sformatf("%0.0f", ENABLED_PER_MB_TARGET);
+    foreach (loop_enabled[d]) begin
+      key = $sformatf("enabled_%s_qp%0d", DUTY_NAME[d+1], DUTY_QP);
+      text = $sformatf("enabled cycles per macroblock of %s at qp %0d, at most", DUTY_NAME[d+1],
+                       DUTY_QP);
+      if (duty_mbs == 0.0) begin
+        target(key, "none", limit, {text, ", not measured"}, 1'b0);
+      end else begin
+        target(key, $sformatf("%0.1f", loop_enabled[d] / duty_mbs), limit, text,
+               loop_enabled[d] <= ENABLED_PER_MB_TARGET * duty_mbs);
+      end
+    end
+
+    // a miss counts as one failure without $error, which would stop the run, so that
+    // dv/bin/run_tests can tell a listed set of missed targets from any later failure
     if (targets_missed != 0 && enforce_targets) begin
-      fail($sformatf("%0d targets missed", targets_missed));
+      failures++;
+      $display("%0d targets missed", targets_missed);
     end
   endfunction
 

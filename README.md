@@ -99,8 +99,10 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, gcc, ccache,
-ffmpeg and NumPy are used. Tests listed in `dv/known_failures.txt` still run, and their failure
-is reported without failing the run.
+ffmpeg and NumPy are used. Tests listed in `dv/known_failures.txt` still run. A failure of a
+listed test is reported without failing the run, except for a test listed with its missed
+targets (`top.targets`), which fails the run unless exactly those targets are missed and its log
+shows no other failure.
 
 ## Measured results
 
@@ -133,7 +135,7 @@ is reported without failing the run.
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 | Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
-| Line and branch coverage per unit, over every unit variant but `cabac.hold_full` and 21 of the 23 top-level variants (`top.targets` writes no database, `top.write_stall` and `cabac.hold_full` came after the run) | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 170 of 192 cover bins hit, the other 22 listed with their reasons | `make coverage` (run of 2026-12-21, see `doc/verification.rst`) |
+| Line and branch coverage per unit, over every unit variant but `cabac.hold_full` and 21 of the 23 top-level variants (`top.targets` wrote no database, `top.write_stall` and `cabac.hold_full` came after the run) | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`, `alr_rc`); 170 of 192 cover bins hit, the other 22 listed with their reasons | `make coverage` (run of 2026-12-21, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
 QP 12, 22, 27, 37 and 51.
@@ -325,8 +327,8 @@ its reason.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
   `alr_nal_beat`, `alr_nal_hdr`, `alr_fetch_axi` and `alr_fetch_ctl` that shortened their input
-  paths to `o_busy`. `top.targets` ends
-  with an error exit before its database is written. The reachable holes (`alr_chroma_out`
+  paths to `o_busy`. In that run `top.targets` ended
+  with an error exit before its database was written. The reachable holes (`alr_chroma_out`
   lines 82 and 85 to 87, whose reachability has not been worked out, and `alr_nal` line 186 and
   `alr_nal_hdr` line 265, reachable under ring back-pressure but hit by neither `nal` variant)
   and the unhit bins are listed in `doc/verification.rst`. `alr_nbr` busy at the start of an
@@ -347,4 +349,5 @@ its reason.
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
   but such a frame codes far below the 4320p60 rate.
-- `top.targets` fails: it enforces the targets above that are still missed.
+- `top.targets` fails on the two missed targets above. `dv/known_failures.txt` excuses exactly
+  these two (`loop_max` and `duty_cabac_qp37`), and any other missed target fails `make test`.
