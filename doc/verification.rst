@@ -675,12 +675,13 @@ target that is now met. A variant listed without the field is reported as ``KNOW
 makes it fail. ``dv/bin/mutants`` runs each row through ``dv/bin/run_tests``, so a fault that
 makes a listed variant miss another target, or fail in any other way, counts as killed.
 
-The rule was checked once, on 2026-12-22, with ``TESTS='^top\.targets$' JOBS=2 make test``.
-On this tree ``top.targets`` missed ``loop_max`` (106 against 96) and ``duty_cabac_qp37``
-(76.0% against 70%), and the run reported ``KNOWN top.targets  missed duty_cabac_qp37,
-loop_max`` and exited with 0. On a scratch copy with the bins-per-cycle target raised from 3 to 4
-(3.66 measured), the variant also missed ``bins_qp22``, and the run reported ``FAIL  top.targets
-missed targets not listed: bins_qp22`` and ``0 passed, 1 failed`` and exited with an error.
+The rule was checked once, on 2026-12-22, with ``TESTS='^top\.targets$' JOBS=2 make test``, on
+the RTL before the stage 3 clock of ``alr_cabac`` was changed. There ``top.targets`` missed
+``loop_max`` (106 against 96) and ``duty_cabac_qp37`` (76.0% against 70%), and the run reported
+``KNOWN top.targets missed duty_cabac_qp37, loop_max`` and exited with 0. On a scratch copy with
+the bins-per-cycle target raised from 3 to 4 (3.66 measured), the variant also missed
+``bins_qp22``, and the run reported ``FAIL top.targets missed targets not listed: bins_qp22``
+and ``0 passed, 1 failed`` and exited with an error.
 
 Power
 ~~~~~
@@ -1022,12 +1023,10 @@ Not yet covered
   ports of ``alr_top``, so the testbench does not compare them with the model's ``cap_f.txt``.
 * The review 8 assertion that ``alr_rc`` never waits for a count in steady state is not
   exercised by any passing case.
-* The I_PCM fallback for the macroblock size limit of High profile (review 13) is not yet in
-  the RTL, so ``top.mblimit``, ``top.mblimit_events`` and ``top.mblimit_cap`` fail and are
-  listed in ``dv/known_failures.txt``. The other variants compare the bits of every macroblock
-  with the model but do not apply the limit in the testbench. They rely on the prepare step,
-  which fails on a macroblock of the model above 3,200 bits once the model writes its
-  macroblock report.
+* Only ``top.mblimit``, ``top.mblimit_events`` and ``top.mblimit_cap`` apply the macroblock
+  size limit of High profile (review 13) in the testbench. The other variants compare the bits
+  of every macroblock with the model and rely on the prepare step, which fails on a macroblock
+  of the model above 3,200 bits.
 * The verdicts of alr_cabac towards alr_se are not compared with the model's counts as decided,
   so the cycle of an abort and the withdrawn bits are checked only through their effect on the
   stream and on the bits of the final macroblock.
