@@ -2727,7 +2727,33 @@ module tb_top;
           rows[i].bins_per_clocked, rows[i].output_stall, rows[i].input_starve,
           rows[i].loop_enabled[0] / rows[i].mbs, rows[i].loop_enabled[1] / rows[i].mbs, bound);
     end
+    print_end_to_end(title, rows);
     print_duty(title, rows);
+  endfunction
+
+  // frame intervals as the ports see them, not a target
+  function automatic void print_end_to_end(string title, result_t rows[$]);
+    real         window_total;
+    real         bin_total;
+    real         mb_total;
+    int unsigned slow;
+    window_total = 0.0;
+    bin_total    = 0.0;
+    mb_total     = 0.0;
+    slow         = 0;
+    foreach (rows[i]) begin
+      window_total += rows[i].window;
+      bin_total += rows[i].bins_per_mb * rows[i].mbs;
+      mb_total += real'(rows[i].mbs);
+      slow += int'(rows[i].end_to_end > LOOP_AVERAGE_TARGET);
+    end
+    if (rows.size() == 0) begin
+      return;
+    end
+    $display(
+        "%s: end to end over %0d frames: %0.1f cycles and %0.1f bins per macroblock, %0d frames above %0.0f cycles per macroblock",
+        title, rows.size(), window_total / mb_total, bin_total / mb_total, slow,
+        LOOP_AVERAGE_TARGET);
   endfunction
 
   function automatic void print_duty(string title, result_t rows[$]);
