@@ -152,6 +152,14 @@ module alr_axi_wr_ring
     error_count = count;
   endtask
 
+  // every burst still owed a response gets error_resp, except a response already on the bus
+  task automatic fail_pending();
+    foreach (address_queue[index]) address_queue[index].resp = error_resp;
+    foreach (response_queue[index]) begin
+      if (index != 0 || !bvalid_r) response_queue[index].resp = error_resp;
+    end
+  endtask
+
   // address channel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -288,7 +288,6 @@ module fv_fetch_axi
   logic               error_seen_r = 1'b0;
   logic [COUNT_W-1:0] backlog_r = '0;
   logic               beat_kept;
-  logic [COUNT_W-1:0] errors_r = '0;
   logic [COUNT_W-1:0] beat_gap_r = '0;
 
   assign beat_kept = r_take && !rresp[1] && !error_seen_r && !i_flush;
@@ -297,15 +296,11 @@ module fv_fetch_axi
     if (!i_rst_n || i_flush) begin
       error_seen_r <= 1'b0;
       backlog_r    <= '0;
-      errors_r     <= '0;
     end else begin
       if (r_take && rresp[1]) begin
         error_seen_r <= 1'b1;
       end
       backlog_r <= backlog_r + COUNT_W'(beat_kept) - COUNT_W'(wr_take);
-      if (read_error) begin
-        errors_r <= errors_r + 1'b1;
-      end
     end
   end
 
@@ -431,7 +426,6 @@ module fv_fetch_axi
                : 32'(u_axi.u_beats.rd_ptr_r) + 32'(u_axi.u_beats.count_r)));
       assert (backlog_r == COUNT_W'(u_axi.u_beats.count_r));
       assert (u_axi.error_r == error_seen_r);
-      assert (errors_r == COUNT_W'(error_seen_r));
       for (int j = 0; j < WR_DEPTH; j++) begin
         logic     [WR_DEPTH:0] offset;
         wr_beat_t              entry;
@@ -490,7 +484,7 @@ module fv_fetch_axi
       end
 
       // errors and flush
-      assert (errors_r <= 1);
+      assert (read_error == (r_take && rresp[1]));
       if (i_flush) begin
         assert (rready);
       end
@@ -507,6 +501,8 @@ module fv_fetch_axi
       cover (ar_take && ((9'(araddr[11:4]) + 9'(arlen)) == 9'(PAGE_WORDS - 1)) && (ar_beats < cur_r.left));
       cover (wr_take && (backlog_r == COUNT_W'(WR_DEPTH)) && rvalid && !rready);
       cover (read_error);
+      cover (read_error && error_seen_r);
+      cover (read_error && i_flush);
       cover (flush_seen_r && !i_flush);
     end
   end

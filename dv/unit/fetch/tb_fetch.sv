@@ -284,6 +284,8 @@ module tb_fetch;
   longint unsigned tokens_taken = 0;
   longint unsigned frames_done = 0;
   longint unsigned read_errors = 0;
+  longint unsigned error_beats = 0;
+  longint unsigned flush_error_beats = 0;
   longint unsigned beats_total = 0;
   longint unsigned last_beat_cycle = 0;
   longint unsigned gated_edges = 0;
@@ -632,6 +634,14 @@ module tb_fetch;
       if (read_error) begin
         read_errors <= read_errors + 1;
       end
+      if (rvalid && rready && rresp[1]) begin
+        error_beats <= error_beats + 1;
+        if (flush) flush_error_beats <= flush_error_beats + 1;
+      end
+      if (read_error != (rvalid && rready && rresp[1])) begin
+        $error("cycle %0d: read error %0b with RRESP %b, RVALID %0b, RREADY %0b", cycle,
+               read_error, rresp, rvalid, rready);
+      end
       if (read_error) begin
         ar_since_error <= 0;
       end else if (arvalid && arready) begin
@@ -881,6 +891,7 @@ module tb_fetch;
   task automatic run_error();
     frame_t          frame;
     longint unsigned errors_before;
+    longint unsigned beats_before;
     $display("error: SLVERR in the middle of a frame");
     set_traffic(1, 100, 10, 10, 80, 80, 20);
     frame            = new_frame(256, 96, 256, 256);
@@ -890,6 +901,7 @@ module tb_fetch;
     u_mem.set_error_range(frame.luma_addr + 256 * 37 + 64, frame.luma_addr + 256 * 37 + 80,
                           AXI_RESP_SLVERR);
     errors_before = read_errors;
+    beats_before  = error_beats;
     queue_frame(frame);
     queue_frame(new_frame(64, 32, 64, 64));
     while (read_errors == errors_before) begin
@@ -900,13 +912,74 @@ module tb_fetch;
       $error("%0d bursts issued after the read error", ar_since_error);
     end
     do_flush();
-    if (read_errors != errors_before + 1) begin
-      $error("read error pulsed %0d times", read_errors - errors_before);
+    if (read_errors - errors_before != error_beats - beats_before) begin
+      $error("read error high in %0d cycles for %0d error beats", read_errors - errors_before,
+             error_beats - beats_before);
     end
     u_mem.clear_error_range();
     error_armed = 1'b0;
     queue_frame(new_frame(48, 32, 48, 48));
     wait_done();
+  endtask
+
+  // a whole macroblock row of error beats, some of them taken after the flush has begun
+  task automatic run_errors();
+    frame_t          frame;
+    longint unsigned errors_before;
+    longint unsigned beats_before;
+    longint unsigned flush_before;
+    $display("errors: SLVERR on every luma line of a macroblock row");
+    set_traffic(40, 160, 10, 10, 80, 80, 20);
+    frame            = new_frame(256, 96, 256, 256);
+    error_row        = 2;
+    error_frame_luma = frame.luma_addr;
+    error_armed      = 1'b1;
+    u_mem.set_error_range(frame.luma_addr + 256 * 32, frame.luma_addr + 256 * 48, AXI_RESP_SLVERR);
+    errors_before = read_errors;
+    beats_before  = error_beats;
+    flush_before  = flush_error_beats;
+    queue_frame(frame);
+    while (read_errors == errors_before) begin
+      step();
+    end
+    step(2);
+    do_flush();
+    check_errors("row", read_errors - errors_before, error_beats - beats_before,
+                 flush_error_beats - flush_before);
+    u_mem.clear_error_range();
+    error_armed = 1'b0;
+
+    $display("errors: DECERR on every beat that returns during a flush");
+    set_traffic(150, 300, 10, 10, 80, 80, 20);
+    frame = new_frame(512, 64, 512, 512);
+    queue_frame(frame);
+    while (u_mem.outstanding() < READ_OUTSTANDING) begin
+      step();
+    end
+    step(5);
+    errors_before = read_errors;
+    beats_before  = error_beats;
+    flush_before  = flush_error_beats;
+    u_mem.set_error_range(frame.luma_addr, frame.chroma_addr + 512 * 32, AXI_RESP_DECERR);
+    do_flush();
+    check_errors("flush", read_errors - errors_before, error_beats - beats_before,
+                 flush_error_beats - flush_before);
+    u_mem.clear_error_range();
+    set_traffic(1, 60, 10, 10, 80, 80, 20);
+    queue_frame(new_frame(48, 32, 48, 48));
+    wait_done();
+  endtask
+
+  task automatic check_errors(string label, longint unsigned cycles, longint unsigned beats,
+                              longint unsigned flush_beats);
+    $display("errors %s: %0d error beats, %0d during the flush, read error high in %0d cycles",
+             label, beats, flush_beats, cycles);
+    if (cycles != beats) begin
+      $error("read error high in %0d cycles for %0d error beats", cycles, beats);
+    end
+    if (flush_beats < 2) begin
+      $error("%0d error beats during the flush", flush_beats);
+    end
   endtask
 
   task automatic run_abort();
@@ -986,6 +1059,7 @@ module tb_fetch;
     if ($test$plusargs("hd")) run_hd();
     if ($test$plusargs("pressure")) run_pressure();
     if ($test$plusargs("error")) run_error();
+    if ($test$plusargs("errors")) run_errors();
     if ($test$plusargs("abort")) run_abort();
     if ($test$plusargs("reset")) run_reset();
     if ($test$plusargs("rate")) run_rate();

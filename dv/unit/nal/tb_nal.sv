@@ -8,6 +8,7 @@ module tb_nal;
   typedef enum {
     CUT_BURSTS,
     CUT_ERROR,
+    CUT_ABORT_ERROR,
     CUT_FULL,
     CUT_PADDING
   } cut_e;
@@ -202,6 +203,9 @@ module tb_nal;
   int            errors = 0;
   int            reports_seen = 0;
   int            error_pulses = 0;
+  int            error_responses = 0;
+  int            abort_errors = 0;
+  bit            error_taken = 1'b0;
   int            stall_percent = 20;
   bit            stop_driving = 1'b0;
   bit            driving = 1'b0;
@@ -743,8 +747,24 @@ module tb_nal;
     forever begin
       @(posedge clk);
       // outputs are undefined until the first clock edge in reset
-      if (!rst_n) continue;
+      if (!rst_n) begin
+        error_taken = 1'b0;
+        continue;
+      end
+
+      // the error output follows each error response by one cycle
+      if (write_error != error_taken) begin
+        fail($sformatf(
+             "cycle %0d: write error %0b after a response with error %0b",
+             cycle,
+             write_error,
+             error_taken
+             ));
+      end
       if (write_error) error_pulses++;
+      error_taken = bvalid && bready && bresp[1];
+      if (error_taken) error_responses++;
+      if (error_taken && flush) abort_errors++;
       if (report_valid) begin
         reports_seen++;
         if (expect_reports.size() == 0) begin
@@ -962,6 +982,10 @@ module tb_nal;
         wait_for_bursts();
         while (error_pulses == 0) @(posedge clk);
       end
+      CUT_ABORT_ERROR: begin
+        while (u_ring.address_queue.size() + u_ring.response_queue.size() < 3) @(posedge clk);
+        u_ring.fail_pending();
+      end
       CUT_FULL: wait_for_full();
       CUT_PADDING: while (u_dut.state_r != 3'd5) @(posedge clk);
       default: wait_for_bursts();
@@ -1006,6 +1030,8 @@ module tb_nal;
     int        status;
     frame_plan frame;
     int        saved_stall;
+    int        saved_latency;
+    int        saved_latency_min;
 
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("build=%s", build)) build = ".";
@@ -1123,13 +1149,45 @@ module tb_nal;
     run_frame(plan_frame("after abort", 32, 32, 2, 1, 0, 300));
     wait_drained();
 
-    // write error on two bursts, one error pulse and an abort
-    u_ring.inject_error(3, 2);
+    // write errors on four bursts with slow responses, so that several arrive before and
+    // during the abort that the first one starts
+    saved_latency        = u_ring.b_latency;
+    saved_latency_min    = u_ring.b_latency_min;
+    u_ring.b_latency     = 1200;
+    u_ring.b_latency_min = 600;
+    error_pulses         = 0;
+    error_responses      = 0;
+    abort_errors         = 0;
+    u_ring.inject_error(3, 4);
     cut_frame(plan_frame("write error", 640, 480, 300, 0, 1, 1500), CUT_ERROR);
     resume_after_cut();
-    if (error_pulses != 1) fail($sformatf("%0d write error pulses, expected 1", error_pulses));
+    $display("%0d write error responses, %0d during the abort", error_responses, abort_errors);
+    if (error_responses < 2) fail($sformatf("%0d write error responses", error_responses));
+    if (error_pulses != error_responses) begin
+      fail($sformatf("%0d write error pulses for %0d error responses", error_pulses, error_responses
+           ));
+    end
     u_ring.error_after = 0;
     run_frame(plan_frame("after error", 32, 16, 1, 0, 0, 300));
+    wait_drained();
+
+    // error responses only during an abort
+    error_pulses    = 0;
+    error_responses = 0;
+    abort_errors    = 0;
+    cut_frame(plan_frame("abort errors", 640, 480, 300, 0, 0, 1500), CUT_ABORT_ERROR);
+    resume_after_cut();
+    $display("%0d write error responses, %0d during the abort", error_responses, abort_errors);
+    if (abort_errors < 2) begin
+      fail($sformatf("%0d write error responses during the abort", abort_errors));
+    end
+    if (error_pulses != error_responses) begin
+      fail($sformatf("%0d write error pulses for %0d error responses", error_pulses, error_responses
+           ));
+    end
+    u_ring.b_latency     = saved_latency;
+    u_ring.b_latency_min = saved_latency_min;
+    run_frame(plan_frame("after abort errors", 32, 16, 1, 0, 0, 300));
     wait_drained();
 
     // reset with bursts in flight, then an item in the first cycle after it
