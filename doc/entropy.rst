@@ -1248,7 +1248,8 @@ before the frame's last byte reaches the writer, and clears it when the next fra
 starts in ``alr_rc``. A slot is not used again before the report of its frame is acknowledged,
 so the flag always belongs to the frame being reported.
 
-A response of SLVERR or DECERR pulses ``o_write_error`` once, and no report follows it until
+``o_write_error`` is high for one cycle after every write response of SLVERR or DECERR, also
+during an abort and after an earlier error of the frame. No report follows the first one until
 the abort that ``alr_regs`` starts. The pointer still moves over the failed burst.
 
 ==================== ======= ============ ===================================================
@@ -1372,8 +1373,10 @@ must match.
 A second writer runs on a clock gated by its own ``o_busy``, with the same inputs. In every
 cycle outside reset and flush the testbench checks that both give the same readies, idle and
 busy flags, write pointer, reports and error pulses, and the same address or write beat while
-it is valid. The host's read pointer reaches both writers after random holds of up to 40
-cycles, so a chunk that waits for ring space often sees a single move of it.
+it is valid. In every cycle outside reset ``o_write_error`` must be high exactly when a write
+response with BRESP bit 1 was taken in the cycle before. The host's read pointer reaches both
+writers after random holds of up to 40 cycles, so a chunk that waits for ring space often sees
+a single move of it.
 
 Every slice carries one mark per macroblock, at random byte positions and with random tails and
 bin counts, some carrying bytes and some not, and the last one after the last byte. The
@@ -1402,7 +1405,11 @@ Ring                 4 KB ring placed across a 4 KB boundary, wraps, then a 16 K
 Full ring            Host stops for 6,000 cycles, writer stalls, then drains
 Partial beats        Every frame end, and the next frame's burst starting inside the beat
 Abort                Flush with bursts in flight, the next frame continues at the pointer
-Write error          SLVERR on two bursts, one error pulse, no report, abort
+Write error          SLVERR on four bursts answered 600 to 1,200 cycles late, so that several
+                     responses arrive before and during the abort the first one starts, one
+                     pulse for each, no report
+Errors in an abort   SLVERR on every burst owed a response when an abort starts, at least two
+                     of them taken during the abort, one pulse for each
 Reset                Reset with bursts in flight, an item in the first cycle after it
 Stream counts        Every macroblock of every frame, 139,000 counts including the
                      7680x4320 frame, ``i_cap_ready`` stalls, counts of cut frames dropped
@@ -1412,9 +1419,9 @@ Report status        ``FRAME_CAP_REACHED`` and ``FRAME_COMPLETE`` by ``i_cap_rea
 ================================= ========= ===================================================
 Run                               Result    Notes
 ================================= ========= ===================================================
-``nal.stall`` (20% stalls)        pass      ffmpeg header check passes, 139,153 counts
+``nal.stall`` (20% stalls)        pass      ffmpeg header check passes, 139,184 counts
                                             checked
-``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes, 139,115 counts
+``nal.bursty`` (60% stalls)       pass      ffmpeg header check passes, 139,139 counts
                                             checked
 ================================= ========= ===================================================
 

@@ -190,10 +190,12 @@ Frame                       READ_OUTSTANDING 8   READ_OUTSTANDING 2
 Errors, abort and reset
 -----------------------
 
-An RRESP of SLVERR or DECERR on any beat pulses ``o_read_error`` for one cycle, once. From then
-on no burst is issued (an address already offered stays valid until accepted), ``o_rready``
-stays high and all later beats are dropped, so the row being filled never completes and no
-further token of the frame is offered. The unit waits in this state for ``i_flush``.
+``o_read_error`` is high in every cycle in which a beat with RRESP SLVERR or DECERR is taken,
+also during a flush and after an earlier error of the frame. It is driven combinationally from
+the R channel. After the first such beat no burst is issued (an address already offered stays
+valid until accepted), ``o_rready`` stays high and all later beats are dropped, so the row being
+filled never completes and no further token of the frame is offered. The unit waits in this
+state for ``i_flush``.
 
 While ``i_flush`` is high the unit issues no new burst, keeps ``o_rready`` high and drops all
 beats up to the RLAST of each burst already issued. It clears the slot ring, the layout, the
@@ -248,7 +250,9 @@ token or read data while it is valid. The test writes generated
 pixels into the memory and computes each expected word itself, including the padding. Each
 client reads all words of each row it receives, and each word and its latency are checked.
 The memory model flags any beat that reads a word holding no frame data and checks the burst
-rules.
+rules. In every cycle outside reset ``o_read_error`` must equal a beat with RRESP bit 1 being
+taken, and the row and flush error cases must each take at least two error beats during the
+flush.
 
 ======== ============================================================================
 Build    Scenarios
@@ -256,12 +260,14 @@ Build    Scenarios
 ro8      MAX_WIDTH 7680, READ_OUTSTANDING 8: strides above the width, widths 1928,
          24, 16 and 32, lines that cross 4 KB inside a burst, a width change with
          slow readers of the last wide row, one slow client at a time across a ring
-         wrap, a full beat queue, a read error, an abort with 8 bursts in flight, a
-         reset in mid-traffic with a frame taken in the first cycle after it, and
-         the throughput figures
-ro4      READ_OUTSTANDING 4: the mixed frames and the abort
-ro2      READ_OUTSTANDING 2: the mixed frames, a read error, a reset and the
-         throughput figures
+         wrap, a full beat queue, a read error, read errors on every luma line of a
+         macroblock row and on every beat returned during a flush, an abort with 8
+         bursts in flight, a reset in mid-traffic with a frame taken in the first
+         cycle after it, and the throughput figures
+ro4      READ_OUTSTANDING 4: the mixed frames, the read errors of a row and of a
+         flush, and the abort
+ro2      READ_OUTSTANDING 2: the mixed frames, a read error, the read errors of a
+         row and of a flush, a reset and the throughput figures
 w1920    MAX_WIDTH 1920: 16 slots, widths 16, 24, 56 and 1912, 1920 x 1080 and
          64 x 1080 (bottom padding to 1088), a width change, slow clients, a full
          beat queue, an abort, a reset and the throughput figures
@@ -277,8 +283,8 @@ The burst engine is proved with SymbiYosys in ``dv/formal/fetch``. ``fetch_axi.s
 engine, so the properties hold in all reachable states and not only up to a depth.
 ``fetch_axi_cover.sby`` reaches each cover point within 30 cycles with the same engine:
 ``READ_OUTSTANDING`` bursts in flight, a line split at a 4 KB boundary, a full beat queue with
-RREADY low, a read error and the end of a flush. The three files run with ``sby -f`` in that
-folder.
+RREADY low, a read error, a read error after an earlier one, a read error during a flush and
+the end of a flush. The three files run with ``sby -f`` in that folder.
 
 ``fetch_axi.sby`` takes ``READ_OUTSTANDING`` 2 and ``fetch_axi_ro8.sby`` the default of 8, both
 with a 2-entry beat queue and lines of 1 to 40 words at any word address below 256 MB. The
@@ -298,8 +304,8 @@ the register block runs it. The proved properties are:
 * each beat written to the row buffer carries the slot, line and position it was read for, a
   beat is written only after it was read, and when idle all beats read without error have
   been written
-* a read error is reported at most once until the next flush, and ``o_rready`` is high during
-  a flush
+* ``o_read_error`` is high exactly in the cycles in which a beat with an error response is
+  taken, and ``o_rready`` is high during a flush
 * with a burst in flight, a beat is accepted at least once every 9 cycles
 * ``o_arvalid`` and ``o_rready`` are low in reset
 
@@ -307,7 +313,8 @@ The harness also states the engine's internal invariants (line registers against
 the line requests, queue entries against the bursts in flight, beat queue contents) so that the
 induction closes. The properties that concern the engine alone are also written as concurrent
 assertions in ``alr_fetch_axi`` and ``alr_fetch`` and run in the unit tests: bursts queued
-against bursts owed at the ports, the burst rules, each beat within its burst, one error report,
-RREADY during a flush and in reset, and RREADY low for at most 8 cycles in a row. In simulation
+against bursts owed at the ports, the burst rules, each beat within its burst, no error beat
+written to the row buffer, RREADY during a flush and in reset, and RREADY low for at most 8
+cycles in a row. In simulation
 the coverage of each line and the word each beat lands in are checked end to end by the memory
 model and the data checks.

@@ -2003,9 +2003,10 @@ Figures
 
 The figures below were measured on 2026-12-21 by ``make coverage JOBS=3``, on the RTL before
 the changes of ``alr_nal_beat``, ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl`` that
-shortened their input paths to ``o_busy``
-and without the variants ``cabac.hold_full`` and ``top.write_stall``, which were added after
-the run. ``top.stop_points`` was written after that run had started. A
+shortened their input paths to ``o_busy``, before the error outputs of ``alr_fetch_axi`` and
+``alr_nal_axi`` followed every error response, and without the variants ``cabac.hold_full``
+and ``top.write_stall``, which were added after the run. ``top.stop_points`` was written after
+that run had started. A
 later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script
 merged it with the 53 databases of the first run. Every variant of the unit
 tests that compile RTL ran, and so did every top-level variant except ``top.targets``. That

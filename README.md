@@ -325,7 +325,8 @@ its reason.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
   `alr_nal_beat`, `alr_nal_hdr`, `alr_fetch_axi` and `alr_fetch_ctl` that shortened their input
-  paths to `o_busy`. `top.targets` ends
+  paths to `o_busy`, and before the error outputs of `alr_fetch_axi` and `alr_nal_axi` followed
+  every error response. `top.targets` ends
   with an error exit before its database is written. The reachable holes (`alr_chroma_out`
   lines 82 and 85 to 87, whose reachability has not been worked out, and `alr_nal` line 186 and
   `alr_nal_hdr` line 265, reachable under ring back-pressure but hit by neither `nal` variant)
