@@ -93,12 +93,20 @@ module alr_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset, and at the first edge of a simulation the control flops of its
+  // user still hold their power-up values, so the checks start at the second edge.
+  logic checked_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    checked_r <= 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < WORDS))
+  assert property (@(posedge i_clk) disable iff (!checked_r) i_en |-> (32'(i_addr) < WORDS))
   else $error("ram address %0d beyond %0d words", i_addr, WORDS);
 
   a_no_x_access :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  assert property (@(posedge i_clk) disable iff (!checked_r) i_en |-> !$isunknown({i_we, i_addr}))
   else $error("ram access with unknown control");
 `endif
 
