@@ -314,6 +314,11 @@ Variant                MAX_WIDTH READ_OUTSTANDING Cases
 ``top.write_stall``    7680      4                write_stall, requiring at least 768 words in the
                                                   output hold of alr_cabac (``+hold_words=768``)
 ``top.stop_points``    7680      4                stop_points
+``lockstep.default_N`` 7680      8                The lockstep case of seed N, 1 to 6, with
+                                                  ``+force_changes`` at seed 6 (see
+                                                  `Lockstep testbench`_)
+``lockstep.narrow_N``  1920      2                The lockstep case of seed N, 7 to 10, with
+                                                  ``+force_changes`` at seed 10
 ====================== ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -662,6 +667,59 @@ that no gated clock has an edge, and that the outputs of every unit outside alr_
 handshakes between units, the ring write pointer, the idle and busy flags and the AXI outputs)
 hold their values. With the gated clocks stopped, no register outside alr_regs can change.
 
+Lockstep testbench
+------------------
+
+The testbench ``tb_lockstep`` in ``dv/top/lockstep/`` checks the rule of CLK_FORCE that the
+register changes nothing seen at the ports. It holds two copies of ``alr_top`` on one clock and
+one reset. The APB task layer and the two AXI memories of the top-level testbench serve the
+first copy (``u_gated``), and the second copy (``u_forced``) is driven from the same signals.
+The data of a CLK_FORCE write is the only input that differs. The forced copy receives it with
+the ten field bits inverted, so the 0 that the host writes after every reset is 0x3FF there.
+Because a CLK_FORCE write is answered the same whatever its data, both copies are compared
+from the first cycle after every reset, configuration included.
+
+In every cycle in which ``i_rst_n`` is high, every output of one copy must equal that of the
+other. The address and length of a read or write burst and the write data, strobes and
+``o_wlast`` are compared only while their VALID is high, because they have no meaning otherwise
+and some of them start from random register contents. ``o_prdata`` of a CLK_FORCE read is left
+out, and the testbench checks instead that the gated copy returns the value written and the
+forced copy its inverse. The first difference ends the run. It is printed with its cycle,
+counted from the start and from the end of the last reset, and with both values of every output
+that differs in it.
+
+The host of the first copy is a reduced form of the `Host loop`_. The prepare step draws a
+case from the seed of the variant, in the format of `Case files`_, and prepares it like the
+top-level cases, so that the model writes the stream of every frame. Every frame reported
+complete is compared with that stream bit for bit, and the bytes written before an abort with
+the start of the model's streams. The streams are not decoded with ffmpeg. A report must have
+the status of its cause, and within one abort the complete, started and cancelled frames
+report in that order. Each case contains:
+
+* random read latencies, write response latencies, stall percentages and stall lengths on all
+  five AXI channels, and a ring reader that moves RING_RDPTR in random steps,
+* three frames one macroblock wide and one two macroblocks wide under target-bits rate
+  control, one two macroblocks wide at fixed QP and two to four of random size, each with a
+  random slice size, QP, rate-control setting, deblocking choice and content,
+* a 4 KB ring that two large frames fill, ended either by an abort once the writer has waited
+  for space or by a reader that resumes after several thousand cycles,
+* an abort once one or two read bursts are in flight,
+* a read error response on one macroblock row of a frame and a write error response on the
+  next write burst, each with a frame behind it,
+* a reset of both copies and of the memories with a read or write burst in flight or after a
+  random number of cycles, followed by more frames.
+
+The order of the ring, abort and error steps follows the seed, and the reset comes last. The
+run fails when the host sees no progress for 200,000 cycles (no push, report, ring pointer move
+or checked frame) and after 4 million cycles in all.
+
+Each variant gives its seed as ``+verilator+seed+N``, which comes after and so overrides the
+``SEED`` of the make command. The seed therefore fixes the case, the random register contents at
+the start and the bus stalls. With ``+force_changes`` the host writes a random CLK_FORCE value in
+about one round of its loop in 32, inverted in the forced copy as always. ``+force_mask=HEX``
+names the bits that differ between the copies (3FF by default). A mask of 0 runs both copies
+alike, and 2FF keeps the clock of alr_cabac the same in both.
+
 Loop schedule test
 ------------------
 
@@ -839,6 +897,10 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Terminate bin with a group of four regular bins before it, slices of one macroblock
      - ``top.entropy`` (entropy), ``top.coder`` (coder)
      - Requirements ``terminate`` and ``dense_end`` and the stream check
+   * - CLK_FORCE changes nothing at the ports, in every cycle from reset, through aborts, bus
+       errors and a reset in mid-traffic
+     - ``lockstep.*``
+     - Port comparison of the two copies
    * - Abort and reset while fine decision is busy, early, halfway and late in a frame
      - ``top.errors`` (decision)
      - Abort and reset checks, the frame after each, the first access after each reset
