@@ -2,8 +2,10 @@
 
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
 frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second on
-one 533 MHz clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. The
-host drives it through APB4 registers and one level interrupt. Its decision and entropy-coding
+one 533 MHz clock on ASAP7, for frames of at most about 247 bins per macroblock on average, and
+writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
+the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
+one level interrupt. Its decision and entropy-coding
 algorithms follow the 4320p60 H.264/AVC intra-frame encoder chip paper (sections II and III):
 coarse-to-fine mode decision, interlaced block reordering, probability-based reconstruction, and
 a four-bin CABAC with pre-normalization, hybrid path coverage and a split bypass channel.
@@ -122,6 +124,7 @@ shows no other failure.
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
 | CABAC bins per cycle at QP 22 | at least 3 | 3.61 | `make test` (`top.perf`) |
+| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target; 68.5 at 4320p60 and 533 MHz) | 183.7 on average, with 525.1 bins per macroblock; 36 of the 80 frames above 64. The coder sets the pace above about 247 bins per macroblock (3.61 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
