@@ -140,13 +140,28 @@ module tb_regs;
       .rst_n(rst_n)
   );
 
+  // access phases of other completers on the shared bus, whose PENABLE the block also sees
+  int unsigned other_percent;
+  logic        other_penable;
+  logic        bus_penable;
+  int unsigned other_cycles;
+
+  always @(posedge clk) begin
+    other_penable <= ($urandom_range(99) < other_percent);
+    if (rst_n && bus_penable && !apb.psel) begin
+      other_cycles <= other_cycles + 1;
+    end
+  end
+
+  assign bus_penable = apb.psel ? apb.penable : other_penable;
+
   alr_regs #(
       .MAX_WIDTH(MAX_WIDTH)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_psel        (apb.psel),
-      .i_penable     (apb.penable),
+      .i_penable     (bus_penable),
       .i_pwrite      (apb.pwrite),
       .i_paddr       (apb.paddr),
       .i_pwdata      (apb.pwdata),
@@ -236,7 +251,7 @@ module tb_regs;
       .clk         (clk),
       .rst_n       (rst_n),
       .psel        (apb.psel),
-      .penable     (apb.penable),
+      .penable     (bus_penable),
       .pwrite      (apb.pwrite),
       .paddr       (apb.paddr),
       .pwdata      (apb.pwdata),
@@ -416,6 +431,67 @@ module tb_regs;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  // The requester is not reset with the block, so it keeps its transfer on the bus through the
+  // reset until pready. The reset starts after the setup phase, or with setup_in_reset the setup
+  // phase is the last reset cycle.
+  task automatic held_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                               input int unsigned reset_cycles, input bit setup_in_reset,
+                               output apb_result_t result);
+    result = '{data: '0, error: 1'b0, waits: 0, dropped: 1'b0};
+
+    // start a cycle after the last transfer, because the simulator can let the end of a
+    // transfer in the same time step win over this setup phase
+    host.idle(1);
+    if (setup_in_reset) begin
+      rst_n <= 1'b0;
+      repeat (reset_cycles - 1) @(posedge clk);
+    end
+    host.vif.psel    <= 1'b1;
+    host.vif.penable <= 1'b0;
+    host.vif.pwrite  <= write;
+    host.vif.paddr   <= addr;
+    host.vif.pwdata  <= data;
+    host.vif.pstrb   <= write ? 4'hf : 4'h0;
+    @(posedge clk);
+
+    host.vif.penable <= 1'b1;
+    if (!setup_in_reset) begin
+      rst_n <= 1'b0;
+      repeat (reset_cycles) @(posedge clk);
+    end
+    rst_n <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (apb.pready) begin
+        result.data  = apb.prdata;
+        result.error = apb.pslverr;
+        break;
+      end
+      result.waits++;
+      if (result.waits > host.wait_limit) begin
+        fail($sformatf("transfer at 0x%03h held through a reset got no pready", addr));
+        result.dropped = 1'b1;
+        break;
+      end
+    end
+    host.release_bus();
+  endtask
+
+  task automatic check_refused(string what, apb_result_t result);
+    if (result.dropped) begin
+      return;
+    end
+    if (!result.error || result.data != '0 || result.waits != 1) begin
+      fail($sformatf(
+           "%s: pslverr %0b, data 0x%08h after %0d wait states, expected a refusal after one",
+           what,
+           result.error,
+           result.data,
+           result.waits
+           ));
+    end
   endtask
 
   // unit stand-ins for the directed steps
@@ -1505,6 +1581,183 @@ module tb_regs;
     expect_reg(ADDR_STATUS, 32'h0, "status after a reset in an abort");
   endtask
 
+  task automatic test_transfer_across_reset();
+    apb_result_t result;
+
+    $display("step: transfers held on the bus through a reset");
+    reset_dut();
+    host.idle_min = 0;
+    host.idle_max = 0;
+    wait_cycles(1);
+
+    held_transfer(0, ADDR_ID, 32'h0, 3, 0, result);
+    check_refused("read of ID across a reset", result);
+    expect_reg(ADDR_ID, ID_VALUE, "read after the refused one");
+
+    held_transfer(1, ADDR_IRQ_ENABLE, 32'h7, 3, 0, result);
+    check_refused("write of IRQ_ENABLE across a reset", result);
+    expect_reg(ADDR_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after the refused write");
+    write_reg(ADDR_IRQ_ENABLE, 32'h5);
+    expect_reg(ADDR_IRQ_ENABLE, 32'h5, "write after the refused one");
+
+    held_transfer(0, ADDR_ID, 32'h0, 1, 0, result);
+    check_refused("read of ID across a one-cycle reset", result);
+
+    held_transfer(0, ADDR_ID, 32'h0, 3, 1, result);
+    check_refused("read of ID with its setup phase in the last reset cycle", result);
+    expect_reg(ADDR_ID, ID_VALUE, "read after the refused one");
+
+    // a push or pop that went ahead would set an error bit, and an abort would raise o_flush
+    held_transfer(1, ADDR_JOB_PUSH, 32'h0, 2, 0, result);
+    check_refused("push across a reset", result);
+    held_transfer(1, ADDR_JOB_PUSH, 32'h0, 2, 1, result);
+    check_refused("push with its setup phase in the last reset cycle", result);
+    held_transfer(1, ADDR_REPORT_POP, 32'h0, 2, 0, result);
+    check_refused("pop across a reset", result);
+    held_transfer(1, ADDR_CTRL, 32'h1, 2, 1, result);
+    check_refused("abort with its setup phase in the last reset cycle", result);
+    wait_cycles(3);
+    check_eq("flush after a refused abort", 32'(flush), 0);
+    expect_reg(ADDR_STATUS, 32'h0, "queue after the refused transfers");
+    expect_reg(ADDR_ERROR, 32'h0, "error bits after the refused transfers");
+    expect_reg(ADDR_IRQ_STATUS, 32'h0, "interrupt causes after the refused transfers");
+    push(1);
+    expect_reg(ADDR_ERROR, 32'h1, "push of the reset shadow job");
+    clear_sticky();
+  endtask
+
+  task automatic test_idr_after_abort();
+    $display("step: idr_pic_id after an abort");
+    reset_dut();
+    manual_wrptr <= 32'h0;
+    write_job(baseline_job());
+
+    // a whole, an aborted and a third job
+    push();
+    @(posedge clk);
+    check_eq("idr_pic_id of the first job", 32'(jobs[0].idr_pic_id), 0);
+    start_frames(1);
+    send_report(0, 32'h0, 32'h40, FRAME_COMPLETE);
+    pop();
+    push();
+    write_reg(ADDR_CTRL, 32'h1);
+    wait_abort_end();
+    expect_report(1, ST_CANCELLED, 32'h0, 0, "aborted job");
+    pop();
+    push();
+    @(posedge clk);
+    check_eq("idr_pic_id after an abort", 32'(jobs[2].idr_pic_id), 1);
+    check_eq("idr_pic_id against the last whole frame", 32'(jobs[2].idr_pic_id),
+             32'(!jobs[0].idr_pic_id));
+    start_frames(1);
+    send_report(2, 32'h40, 32'h40, FRAME_COMPLETE);
+    pop();
+
+    // a report dropped in the abort does not count
+    push();
+    push();
+    start_frames(1);
+    send_report(3, 32'h80, 32'h40, FRAME_CAP_REACHED);
+    start_frames(1);
+    manual_idle <= 10'b11_1111_1110;
+    write_reg(ADDR_CTRL, 32'h1);
+    send_report(0, 32'hC0, 32'h40, FRAME_COMPLETE);
+    manual_idle <= ALL_IDLE;
+    wait_abort_end();
+    expect_report(3, ST_CAP_REACHED, 32'h80, 32'h40, "whole job before the abort");
+    pop();
+    expect_report(0, ST_ABORTED, 32'h0, 0, "job with a dropped report");
+    pop();
+    push();
+    @(posedge clk);
+    check_eq("idr_pic_id after a dropped report", 32'(jobs[1].idr_pic_id),
+             32'(!jobs[3].idr_pic_id));
+    write_reg(ADDR_CTRL, 32'h1);
+    wait_abort_end();
+    pop();
+
+    // no whole frame since reset
+    reset_dut();
+    push(1);
+    write_job(baseline_job());
+    push();
+    write_reg(ADDR_CTRL, 32'h1);
+    wait_abort_end();
+    pop();
+    push();
+    @(posedge clk);
+    check_eq("idr_pic_id after an abort with no frame since reset", 32'(jobs[1].idr_pic_id), 0);
+    push();
+    @(posedge clk);
+    check_eq("idr_pic_id of the next job", 32'(jobs[2].idr_pic_id), 1);
+    clear_sticky();
+  endtask
+
+  task automatic test_errors_during_abort();
+    $display("step: error responses during an abort");
+    reset_dut();
+    abort_lengths.delete();
+    manual_wrptr <= 32'h0;
+    host.idle_min = 0;
+    host.idle_max = 0;
+    write_job(baseline_job());
+    push();
+    push();
+    start_frames(1);
+    manual_idle <= 10'b01_1111_1111;
+
+    // the first read error starts the abort, later ones and write errors only set their bits
+    pulse_errors(1, 0);
+    repeat (3) pulse_errors(1, 0);
+    clear_sticky();
+    expect_reg(ADDR_ERROR, 32'h0, "error bits cleared in the abort");
+    pulse_errors(0, 1);
+    expect_reg(ADDR_ERROR, 32'h08, "write error in an abort started by a read error");
+    expect_reg(ADDR_IRQ_STATUS, 32'h2, "interrupt cause of the write error");
+    clear_sticky();
+    manual_read_error  <= 1'b1;
+    manual_write_error <= 1'b1;
+    repeat (4) @(posedge clk);
+    manual_read_error  <= 1'b0;
+    manual_write_error <= 1'b0;
+    @(posedge clk);
+    expect_reg(ADDR_ERROR, 32'h0C, "errors held high in the abort");
+    write_reg(ADDR_ERROR, 32'h0C);
+    write_reg(ADDR_IRQ_STATUS, 32'h2);
+    fork
+      write_reg(ADDR_IRQ_STATUS, 32'h2);
+      pulse_errors(1, 0, 1);
+    join
+    expect_reg(ADDR_ERROR, 32'h04, "read error against the clear of its cause");
+    expect_reg(ADDR_IRQ_STATUS, 32'h2, "error cause set against its clear");
+
+    manual_idle <= ALL_IDLE;
+    wait_abort_end();
+    check_eq("aborts", abort_lengths.size(), 1);
+    expect_reg(ADDR_IRQ_STATUS, 32'h7, "interrupt causes after the abort");
+    expect_report(0, ST_READ_ERROR, 32'h0, 0, "started job");
+    pop();
+    expect_report(1, ST_CANCELLED, 32'h0, 0, "queued job");
+    pop();
+
+    // a write error in the last cycle of a requested abort
+    clear_sticky();
+    push();
+    start_frames(1);
+    manual_idle <= 10'b11_1111_1011;
+    write_reg(ADDR_CTRL, 32'h1);
+    manual_idle <= ALL_IDLE;
+    pulse_errors(0, 1, 1);
+    wait_abort_end();
+    wait_cycles(3);
+    check_eq("aborts", abort_lengths.size(), 2);
+    expect_reg(ADDR_ERROR, 32'h08, "write error as the abort ends");
+    expect_reg(ADDR_IRQ_STATUS, 32'h7, "causes of an abort with a late error");
+    expect_report(2, ST_ABORTED, 32'h0, 0, "job of the requested abort");
+    pop();
+    clear_sticky();
+  endtask
+
   // random traffic against the model
   function automatic job_regs_t random_job();
     job_regs_t   job;
@@ -1590,6 +1843,10 @@ module tb_regs;
       reset_dut($urandom_range(1, 4));
       wait_cycles(1);
     end else if (pick < 86) begin
+      held_transfer(1'($urandom_range(0, 1)), map[$urandom_range(0, map.size()-1)].offset, $urandom,
+                    $urandom_range(1, 4), 1'($urandom_range(0, 1)), result);
+      wait_cycles(1);
+    end else if (pick < 87) begin
       fork
         host.write($urandom_range(0, 1) ? ADDR_JOB_PUSH : ADDR_LUMA_ADDR, 32'h0, result);
         begin
@@ -1671,6 +1928,8 @@ module tb_regs;
     errors              = 0;
     cycle               = 0;
     restarts            = 0;
+    other_percent       = 20;
+    other_cycles        = 0;
 
     if ($test$plusargs("max_frame")) begin
       test_max_frame();
@@ -1690,7 +1949,13 @@ module tb_regs;
       test_bus_errors();
       test_abort_meets_push();
       test_reset_mid_transfer();
+      test_transfer_across_reset();
+      test_idr_after_abort();
+      test_errors_during_abort();
       test_random_traffic();
+      if (other_cycles < 1000) begin
+        fail($sformatf("only %0d cycles of PENABLE from other completers", other_cycles));
+      end
     end
 
     model.summary();

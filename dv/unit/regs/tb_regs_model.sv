@@ -98,10 +98,13 @@ module tb_regs_model
   int unsigned        abort_age;
   logic        [ 2:0] abort_status;
   int unsigned        access_cycles;
+  // setup phase of the transfer on the bus seen out of reset
+  bit                 setup_seen;
 
   // event counts
   int unsigned        errors;
   int unsigned        transfers;
+  int unsigned        stray_transfers;
   int unsigned        pushes;
   int unsigned        refused_pushes;
   int unsigned        reports;
@@ -178,6 +181,7 @@ module tb_regs_model
     abort_age     = 0;
     abort_status  = 3'd2;
     access_cycles = 0;
+    setup_seen    = 0;
   endfunction
 
   // shadow fields
@@ -454,8 +458,10 @@ module tb_regs_model
       end
     end
 
+    // an access phase whose setup phase was not seen is refused after one wait state
     if (psel && penable) begin
-      expect_ready = !(pwrite && paddr == ADDR_JOB_PUSH && access_cycles < PUSH_WAIT_STATES);
+      expect_ready = setup_seen ? !(pwrite && paddr == ADDR_JOB_PUSH
+          && access_cycles < PUSH_WAIT_STATES) : access_cycles >= 1;
       if (pready !== expect_ready) begin
         mismatch($sformatf("pready %0b in access cycle %0d of 0x%03h", pready, access_cycles, paddr
                  ));
@@ -463,7 +469,7 @@ module tb_regs_model
       if (pready) begin
         logic [31:0] expected_data;
         bit          expected_error;
-        expected_error = refused(pwrite, paddr, pwdata, pstrb);
+        expected_error = !setup_seen || refused(pwrite, paddr, pwdata, pstrb);
         expected_data  = (pwrite || expected_error) ? 0 : read_value(paddr);
         if (pslverr !== expected_error) begin
           mismatch($sformatf(
@@ -507,7 +513,7 @@ module tb_regs_model
     int unsigned        report_job;
 
     addr = paddr;
-    complete = psel && penable && pready;
+    complete = psel && penable && pready && setup_seen;
     write_ok = complete && pwrite && !refused(1, addr, pwdata, pstrb);
     push_try = complete && pwrite && pstrb == 4'hf && addr == ADDR_JOB_PUSH;
     pop_try = complete && pwrite && pstrb == 4'hf && addr == ADDR_REPORT_POP;
@@ -523,6 +529,9 @@ module tb_regs_model
     abort_end = aborting && abort_age >= 1 && unit_idle == '1;
 
     if (complete) transfers++;
+    if (psel && penable && pready && !setup_seen) stray_transfers++;
+    if (psel && !penable) setup_seen = 1;
+    else if (psel && penable && pready) setup_seen = 0;
     if (psel && penable && !pready) access_cycles++;
     else access_cycles = 0;
 
@@ -619,6 +628,8 @@ module tb_regs_model
   function automatic void summary();
     $display("model: %0d transfers, %0d pushes (%0d refused), %0d reports, %0d pops", transfers,
              pushes, refused_pushes, reports, pops);
+    $display("model: %0d access phases refused because their setup phase was not seen",
+             stray_transfers);
     $display("model: %0d aborts with %0d abort reports, %0d clears against a set, %0d resets",
              aborts, abort_reports, w1c_races, resets);
   endfunction
