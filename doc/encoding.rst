@@ -382,7 +382,7 @@ first_mb_in_slice                               first address of the slice
 slice_type                                      7
 pic_parameter_set_id                            0
 frame_num                                       0 (4 bits)
-idr_pic_id                                      0 or 1, alternating over accepted jobs
+idr_pic_id                                      job's ``idr_pic_id``, 0 or 1
 no_output_of_prior_pics_flag                    0
 long_term_reference_flag                        0
 slice_qp_delta                                  slice QP - 26

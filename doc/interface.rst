@@ -394,8 +394,11 @@ Entry field      Value
 ``height_mbs``   HEIGHT / 16, rounded up
 ``frame_mbs``    ``width_mbs`` x ``height_mbs``
 ``level_idc``    LEVEL_IDC at the push
-``idr_pic_id``   0 for the first job accepted after reset, then alternately 1 and 0, so that
-                 consecutive IDR pictures differ
+``idr_pic_id``   0 for the first job accepted after reset, then alternately 1 and 0. The
+                 first job accepted after an abort takes the opposite of the last job
+                 reported with FRAME_COMPLETE or FRAME_CAP_REACHED, or 0 when no job has
+                 had such a report since reset. Consecutive frames written whole to the
+                 ring therefore differ.
 ================ ==========================================================================
 
 Jobs start in push order. A job stays allocated until the host releases its report with
@@ -612,8 +615,15 @@ Output                                             While ``i_rst_n`` is low
 
 The reset returns every register to its reset value, so the ring must be programmed again. The
 queue is emptied without reports, job slots are allocated from 0 again and ``idr_pic_id``
-restarts at 0. The ring contents are not touched. A register transfer in progress when
-``i_rst_n`` falls is abandoned without a response.
+restarts at 0. The ring contents are not touched.
+
+A register transfer can stay on the bus through a reset of the block alone, because its
+requester is not reset. An access phase whose setup phase the block did not see, because it
+came before the reset or in a cycle with ``i_rst_n`` low, is refused. ``o_pready`` and
+``o_pslverr`` rise together one cycle after the first cycle of the access phase with
+``i_rst_n`` high, which gives the transfer one wait state. The transfer has no effect. A read
+returns 0, and a write changes no register, starts no push, pop or abort and sets no ERROR
+bit.
 
 The first cycle in which ``i_rst_n`` is high can hold the setup phase of a transfer, which then
 completes like any other, with zero wait states or seven for a push. Both managers start with
@@ -643,11 +653,11 @@ Signal               Rule
                      restarts at 0 after reset and after an abort.
 ``i_report_valid``   One cycle per frame, for a started job without a report, after every
                      write response of the frame. Ignored while ``o_flush`` is high.
-``i_read_error``     A one-cycle pulse from ``alr_fetch`` at the first error response of a
-                     frame (later error responses before the abort ends raise none). Every
-                     cycle in which it is high sets ERROR.READ_BUS_ERROR, and outside an
-                     abort starts one.
-``i_write_error``    The same for the write port (from ``alr_nal``) and
+``i_read_error``     High in every cycle in which ``alr_fetch`` takes a read data beat with
+                     RRESP[1] set, also during an abort and after an earlier error of the
+                     frame. Every such cycle sets ERROR.READ_BUS_ERROR and IRQ_STATUS.ERROR,
+                     and outside an abort starts one.
+``i_write_error``    The same for write responses with BRESP[1] set (from ``alr_nal``) and
                      ERROR.WRITE_BUS_ERROR
 ``o_flush``          High during an abort, at least two cycles
 ``i_unit_idle``      One bit per unit in CLK_FORCE order, high when the unit has nothing in
@@ -727,7 +737,8 @@ resource in the same cycle. Where the order is free the table says so.
    * - Register transfer in the first cycle after reset
      - Accepted normally, with zero wait states (seven for a push).
    * - Reset during a transfer
-     - The transfer is abandoned and ``o_pready`` is low while ``i_rst_n`` is low.
+     - ``o_pready`` is low while ``i_rst_n`` is low. The transfer is then refused with
+       ``o_pslverr`` and has no effect, as described in `Reset`_.
    * - Reset and any other request
      - The reset wins. Bursts in flight, an abort in progress and reports not yet popped are
        dropped, as described in `Reset`_.

@@ -4,8 +4,9 @@ Reference model
 ``alr_model`` is the transaction-level model of the encoder, written in C from the Encoding
 rules. For every job it produces the Annex B stream, the reconstruction and the traces against
 which the unit testbenches check the design. Each frame of the input file is one job. Nothing
-is carried from one job to the next except ``idr_pic_id``, which alternates, so a run of N
-frames gives the same output as N runs of one frame with the matching ``idr_pic_id``.
+is carried from one job to the next except ``idr_pic_id``, which alternates as it does between
+jobs with no abort between them, so a run of N frames gives the same output as N runs of one
+frame with the matching ``idr_pic_id``.
 
 Macroblocks are coded in raster order. Every decision depends only on the source and on
 committed neighbours, so the model has no notion of the issue order of the reconstruction
