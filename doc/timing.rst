@@ -223,8 +223,8 @@ runs between registers of two units. The figures below are measured with
 Unit            Cells    Area (µm²)   Worst setup  Worst path
                                       slack (ps)
 =============== ======== ============ ============ ================================================
-``alr_regs``    19,473   2,620        +261.3       ``i_pwdata[0]`` to ``value_ok_r``
-``alr_fetch``   39,411   130,836      +77.4        ``i_chroma_rb_addr[13]`` to
+``alr_regs``    19,466   2,603        +118.3       ``i_pwdata[1]`` to ``value_ok_r``
+``alr_fetch``   39,506   130,845      +77.4        ``i_chroma_rb_addr[13]`` to
                                                    ``o_chroma_rb_ready`` through the row buffer
                                                    arbiter
 ``alr_cd``      84,913   10,931       +329.2       ``u_blkprep/blk_r[0]`` to ``o_busy``
@@ -235,11 +235,10 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    input select and multiply
                                                    (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
-``alr_nal``     31,664   4,291        +150.2       ``i_out_item[126]`` to ``o_busy``, on the
-                                                   withdrawn form of ``alr_nal_axi`` (Writer
-                                                   timing in the entropy manual)
-``alr_cabac``   148,186  21,169       +206.5       stage 2 range loop, ``u_hpc.u_range`` lane 0
-                                                   ``unit_in[6]`` to ``unit_in[3]``
+``alr_nal``     31,875   4,322        +153.2       ``i_ring_rdptr[21]`` to ``o_busy`` through the
+                                                   read pointer compare of ``u_axi``
+``alr_cabac``   147,788  21,136       +177.0       stage 2 range loop, ``u_hpc.u_range`` lane 0
+                                                   ``unit_in[7]`` to ``unit_in[5]``
 =============== ======== ============ ============ ================================================
 
 The ``alr_cd``, ``alr_fd`` and ``alr_rec`` rows are the present RTL, with ``release_r`` out of the
@@ -253,25 +252,24 @@ levels of stage 1 into ``u_fwd/row_a_r`` and has +74.5 ps. In ``alr_cd`` the wor
 register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``) and has +490.6 ps.
 ``alr_fd`` had 165,864 cells and +139.9 ps on the same path before the luma record changed.
 
-The ``alr_fetch`` and ``alr_nal`` rows are the present RTL, in which no input reaches ``o_busy``
-through more than a handshake or decode of a few gates. Both were run at nice level 10 with
-``JOBS=1`` beside the layout of ``alr_nal``. Before the change ``alr_nal`` had +9.1 ps from
-``i_flush`` to ``o_busy``, and ``alr_fetch`` +93.5 ps through the same arbiter, which the change did
-not touch.
-
-The ``alr_cabac`` row is the present RTL, in which the emit stage no longer reads the top bit of
-low. It was run at nice level 10 with ``JOBS=2`` under a load of about 15. Before that change
-the unit had +197.9 ps (into ``o_busy``, 149,620 cells).
+The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The four
+runs were made one after the other at nice level 5, beside the whole-design run and the layout
+of ``alr_regs``, under a load of 8 to 12. They took 4, 1.5, 1.5 and 8 minutes. In ``alr_fetch``
+and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few gates,
+apart from the read pointer compare of ``alr_nal_axi``, which wakes the writer when the host frees
+ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone. Before that
+change the unit had +206.5 ps on the same range loop (148,186 cells).
 
 The other units were timed alone by the same target on earlier RTL. ``alr_se`` with the run-long
 wait +147.4 ps (518,037 cells), and ``alr_rc`` +47.1 ps (``i_bits`` to ``total_r``). The
 ``alr_chroma`` row is the unit with its reconstruction rows. Its worst path did not change, but its
 slack fell from +144.7 ps, and the cause has not been traced.
 
-The ``alr_regs`` row is the present RTL, with the idle flags of the units registered before
-STATUS.BUSY, so no path runs from ``i_unit_idle`` to ``o_prdata``. It was run at nice level 10
-under a load of about 15. With the slice-count check and the push floor but before that change,
-the unit had +129.6 ps (``i_pwdata`` to ``value_ok_r``).
+In ``alr_regs`` the idle flags of the units are registered before STATUS.BUSY, so no path runs
+from ``i_unit_idle`` to ``o_prdata``. The worst path is the compare of a written RING_RDPTR value
+with RING_SIZE in the setup phase. On the same path the unit had +261.3 ps before an access phase
+that crosses a reset was refused, and +129.6 ps before the idle flags were registered. The
+refusal does not touch that compare, and the cause of the spread has not been traced.
 
 Pipelining for timing
 ---------------------
@@ -373,14 +371,14 @@ does in synthesis.
 Results
 ~~~~~~~
 
-The ``alr_nbr`` and ``alr_rc`` runs used the present ``syn/config.mk`` and
+The ``alr_regs``, ``alr_nbr`` and ``alr_rc`` runs used the present ``syn/config.mk`` and
 ``syn/constraint.sdc``. ``alr_rc`` ran at nice level 5 with ``JOBS=2`` and the memory of the flow
 capped at 8 GiB by ``prlimit --as``, and ``alr_nbr`` at nice level 10 with ``JOBS=2`` and a cap of
 6 GB, each beside one other layout on the eight-core machine shared with a whole-design synthesis
 and other builds. The one-minute load average was between 7 and 25 while they ran. The second
 attempt at ``alr_nbr`` ran the flow command of ``make pnr`` directly, with the same variables, and
-``syn/pnr_table.py`` then read its reports. The ``alr_regs`` and
-``alr_cabac_hpc_range`` rows are earlier runs under earlier settings, described below. Run time is the sum of the flow's stages and peak memory the largest
+``syn/pnr_table.py`` then read its reports. The ``alr_cabac_hpc_range`` row is an earlier run under
+earlier settings, described below. Run time is the sum of the flow's stages and peak memory the largest
 of them, both read from the stage logs by ``syn/pnr_table.py``.
 
 Slacks are in picoseconds, as the worst slack and the total negative slack at each corner, on
@@ -434,19 +432,19 @@ information only.
      - 6.8
      - pass
    * - ``alr_regs``
-     - 22,140
-     - 2,901
-     - 45%
-     - +69.4 / 0
-     - +62.0 / 0
-     - +488.9 / 0
-     - +10.0 / 0
+     - 20,392
+     - 2,765
+     - 43%
+     - +74.2 / 0
+     - +53.7 / 0
+     - +500.4 / 0
+     - +10.8 / 0
      - 0
      - 0
-     - 2.42
-     - 141
+     - 2.34
+     - 38
      - 6.7
-     - pass, earlier port delays
+     - pass
    * - ``alr_cabac_hpc_range``
      - 4,841
      - 599
@@ -539,14 +537,15 @@ stopped. Its slew repair inserted 305 buffers on 215 nets, and detailed placemen
 one of them, on a net of the first row buffer bank (``u_rowbuf/g_bank[0].u_ram``), so the flow
 stopped with DPL-0036 after 18 minutes of global routing.
 
-``alr_regs`` has 19,426 cells after synthesis, and clock tree synthesis adds 2,128 hold buffers
-for 834 endpoints. Most of them sit on paths from input ports, whose 20 ps minimum delay was then
-taken from the ideal clock edge and was shorter than the insertion delay of the clock tree. The
-worst setup path runs from ``size_mbs_r[0]`` to the output ``o_pslverr``. The detailed router
-found 4,074 violations after its first pass and none after its last. It ran at nice level 5 with
-``JOBS=3`` and the memory of the flow capped at 15 GB. The layout has not been repeated with the
-present port delays, under which an input arrives one insertion delay later and its hold buffers
-are longer than needed, so its figures are not yet those of the present constraints.
+``alr_regs`` is laid out on the present RTL and settings, with the refusal of an access phase
+that crosses a reset and the registered idle flags. It has 19,466 cells after synthesis. Clock
+tree synthesis found 340 hold endpoints and met hold with the 10 ps margin by inserting 323
+buffers, and global routing added one. The detailed router found 4,161 violations after its first
+pass and none after its fourth. On the routed layout the worst setup path at WC runs from
+``i_pwdata[1]`` to ``value_ok_r`` (+74.2 ps), and the worst hold path at BC has +10.8 ps. The run
+was made at nice level 5 with ``JOBS=3`` and the memory of the flow capped at 15 GB, beside the
+whole-design run, and took 38 minutes with a peak of 6.7 GiB. An earlier layout, with the port
+delays then taken from the ideal clock edge, needed 2,128 hold buffers for 834 endpoints.
 
 The range stage was run twice, with 4,090 cells after synthesis in the first run and 4,175 in
 the second, both at nice level 5 with ``JOBS=2`` under a load of about 20. The first run, with
@@ -627,11 +626,10 @@ Not run
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
-* Placement, routing and the fast corner were completed with the present settings on ``alr_rc`` and
-  on ``alr_nbr``, which pass. Earlier runs completed them on ``alr_regs``, with the earlier port
-  delays, and on the range stage of ``alr_cabac_hpc``, without the hold margin. The second attempt
-  at ``alr_nal`` was stopped by the kernel in detailed routing when the machine ran out of memory,
-  and that at ``alr_fetch`` at MAX_WIDTH 1920 stopped in global routing with a placement error. The
-  bin window of ``alr_cabac_hpc`` was not started (see Layout), and neither ``alr_regs`` nor the
-  range stage was repeated with the present settings. The gate-level simulation of the synthesized
-  netlists is described in the verification manual.
+* Placement, routing and the fast corner were completed with the present settings on ``alr_regs``,
+  ``alr_rc`` and ``alr_nbr``, which pass. An earlier run completed them on the range stage of
+  ``alr_cabac_hpc``, without the hold margin. The second attempt at ``alr_nal`` was stopped by the
+  kernel in detailed routing when the machine ran out of memory, and that at ``alr_fetch`` at
+  MAX_WIDTH 1920 stopped in global routing with a placement error. The bin window of
+  ``alr_cabac_hpc`` was not started (see Layout), and the range stage was not repeated with the
+  present settings. The gate-level simulation of the synthesized netlists is described in the verification manual.

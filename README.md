@@ -153,8 +153,8 @@ state of the RTL they were taken on.
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
 | `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,047 cells, 108 macros | -63.4 ps on one endpoint, `o_prdata[13]` (STATUS.BUSY); every other endpoint meets, next worst +21.0 ps in `alr_rec` | `make synth` |
-| `alr_regs`, idle flags registered before STATUS.BUSY | +261.3 ps | `make synth SYN_UNIT=regs` |
-| `alr_fetch`, no input path to `o_busy` through the arbiter | +77.4 ps | `make synth SYN_UNIT=fetch` |
+| `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
+| `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
 | `alr_fd`, restarting loop with c = 4, 166,870 cells | +169.4 ps | `make synth SYN_UNIT=fd` |
@@ -162,8 +162,8 @@ state of the RTL they were taken on.
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac`, 148,186 cells | +206.5 ps | `make synth SYN_UNIT=cabac` |
-| `alr_nal`, on a withdrawn form without the path from `i_ring_rdptr` to `o_busy`; the present unit not run alone | +150.2 ps | `make synth SYN_UNIT=nal` |
+| `alr_cabac`, 147,788 cells | +177.0 ps | `make synth SYN_UNIT=cabac` |
+| `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
 and no router DRC violation in the passing rows. Slacks are worst setup and hold, power is
@@ -172,7 +172,7 @@ OpenSTA's at WC for information (`doc/timing.rst`, Layout).
 | Block | Cells placed | WC setup / hold | BC setup / hold | Power | Result |
 | --- | --- | --- | --- | --- | --- |
 | `alr_rc` | 23,151 | +25.9 / +46.9 ps | +402.4 / +8.8 ps | 5.02 mW | pass |
-| `alr_regs`, earlier port delays | 22,140 | +69.4 / +62.0 ps | +488.9 / +10.0 ps | 2.42 mW | pass |
+| `alr_regs` | 20,392 | +74.2 / +53.7 ps | +500.4 / +10.8 ps | 2.34 mW | pass |
 | `alr_nbr`, second attempt | 6,016 | +61.8 / +93.8 ps | +400.7 / +3.7 ps | 10.00 mW | pass |
 | `alr_cabac_hpc_range` | 4,841 | +47.6 / +17.5 ps | +651.9 / -1.5 ps | 1.88 mW | fail, BC hold |
 
@@ -283,7 +283,7 @@ its reason.
 - `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc` (23,151 cells placed, WC setup
   and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation), for `alr_nbr` in its
   second attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers, BC hold
-  +3.7 ps) and for `alr_regs`, whose run used the earlier port delays and has not been repeated.
+  +3.7 ps) and for `alr_regs` on the present RTL (20,392 cells placed, BC hold +10.8 ps).
   `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
   the path from `i_ring_rdptr` to `o_busy` that was later withdrawn (below), met setup and hold
   after global routing (+18.3 ps at WC), and its router was killed by the kernel in its second
