@@ -364,13 +364,18 @@ static int probe(const coder_t *c, char kind, int ctx, int bin) {
     return (scratch.puts == 0 ? 0 : 1 + scratch.last_put) + (keeps ? 4 : 0);
 }
 
-/* prefer no put with the midpoint kept, then no put, then either */
+/* prefer no put with the midpoint kept, then a put, then no put. A bin that puts nothing and
+   leaves the interval below the midpoint ends the run with a 0 for certain, because every later
+   bin without a put stays below it, so no carry could end the run. */
 static int choose(int outcome0, int outcome1) {
     if (outcome0 == 4 || outcome1 == 4) {
         return outcome0 == 4 ? 0 : 1;
     }
-    if ((outcome0 & 3) == 0 || (outcome1 & 3) == 0) {
-        return (outcome0 & 3) == 0 ? 0 : 1;
+    if (outcome0 == 0 && outcome1 == 0) {
+        return 0;
+    }
+    if (outcome0 == 0 || outcome1 == 0) {
+        return outcome0 == 0 ? 1 : 0;
     }
     return (int)(rnd() & 1);
 }
