@@ -408,9 +408,9 @@ static void directed_run(coder_t *c, int run_bits, int resolve_bit) {
     }
 }
 
-/* bins of one macroblock that bring the outstanding run the given number of bits further. Once
-   the run has started, a regular bin and its bypass bins are tried again with another context
-   whenever they put a bit. */
+/* bins of one macroblock that bring the outstanding run the given number of bits further. A
+   regular bin and its bypass bins are tried again with another context whenever they leave the
+   midpoint outside the interval, and once the run has started, whenever they put a bit. */
 static void run_macroblock(coder_t *c, long events) {
     static coder_t saved;
     long target = c->outstanding + events;
@@ -431,8 +431,8 @@ static void run_macroblock(coder_t *c, long events) {
                 e->bypass[e->bypass_count++] = (char)('0' + bin);
                 encode_bypass(c, bin);
             }
-            if ((c->puts == saved.puts && c->low < 512 && c->low + c->range > 512)
-                || saved.outstanding < 64) {
+            int holds_midpoint = c->low < 512 && c->low + c->range > 512;
+            if (holds_midpoint && (c->puts == saved.puts || saved.outstanding < 64)) {
                 break;
             }
             memcpy(c, &saved, sizeof(saved));
