@@ -832,11 +832,12 @@ await (above ``MB_LIMIT_SAFE`` or behind a long outstanding run) and then waits 
 verdict, and it sends an aborted macroblock until its abort verdict and then its I_PCM form.
 
 The slices of a trace are numbered from 0. Slices 2 and 5 hold directed outstanding runs, one
-ended by a carry and one without. Slices 3 and 7 are cut by a flush and by a reset. Slices 8
-and 9 build runs of about 8,700 and 17,500 bits that become final in a macroblock then sent
-again as I_PCM. The other slices hold random macroblocks, with an I_PCM macroblock first, last,
-in the middle or alone. Besides its stall percentage, the output stops for 300 cycles in about
-one cycle in 1,000.
+ended by a carry and one without. While a run grows, the C coder never takes a bin that puts no
+bit and leaves the midpoint outside the coding interval, because no carry could end the run
+after it. Slices 3 and 7 are cut by a flush and by a reset. Slices 8 and 9 build runs of about
+8,700 and 17,500 bits that become final in a macroblock then sent again as I_PCM. The other
+slices hold random macroblocks, with an I_PCM macroblock first, last, in the middle or alone.
+Besides its stall percentage, the output stops for 300 cycles in about one cycle in 1,000.
 
 ============= ==== ====== ============= ==========================================================
 Variant       Seed Slices Output stall  Purpose
@@ -857,8 +858,8 @@ With ``+pause=P`` the testbench picks, with probability P%, macroblocks that are
 withdrawn nor awaited and are followed by another of their slice. After the last bins of such a
 macroblock both channels send nothing more until its bit count and its mark are out. Only the
 cycles in which ``i_out_ready`` is high and ``o_out_valid`` is low are counted, and the variant
-fails when 64 of them pass first. In the last run (``make test``, ``cabac.pause``) its 21 pauses
-took at most 21 such cycles.
+fails when 64 of them pass first. In the last run of the coder unit test (``cabac.pause``) its
+20 pauses took at most 20 such cycles.
 
 Output hold full
 ~~~~~~~~~~~~~~~~
@@ -881,11 +882,10 @@ has no verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hol
 the entries into two states of its pointers: all 2,048 words in use and committed
 (``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and all
 in use with some not committed. The variant fails when either count is 0. In the last run
-(``make test``, ``cabac.hold_full``) the output was held for 3,661 cycles in slice 1 and the
-hold ended with 2,048 committed words, and for 3,179 cycles in slice 4, where it ended with
-1,793 of its 2,048 words committed. On a copy of the tree with the hold of the earlier pointers,
-one bit narrower, the variant stopped at the watchdog (3,000,000 cycles) with one of its five
-complete slices out.
+(``cabac.hold_full``) the output was held for 3,648 cycles in slice 1 and the hold ended with
+2,048 committed words, and for 3,177 cycles in slice 4, where it ended with 1,789 of its 2,048
+words committed. On a copy of the tree with the hold of the earlier pointers, one bit narrower,
+the variant stopped at the watchdog (3,000,000 cycles) with one of its five complete slices out.
 
 Cover points
 ------------
