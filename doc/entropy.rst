@@ -484,13 +484,13 @@ verdict, each step of an abort and every read of the hold RAM are clocked.
 
 Stage 3 (the merge, the low update, the emit stage, the descriptor FIFO and the packer) is
 clocked by its own work, whatever the stages before it hold. A segment issued or in flight
-always moves on, so the last segments of a macroblock leave without the bins of the next one.
-The bit count and the mark of macroblock n therefore never wait for a bin of macroblock n + 1,
-and the last bytes and the bin count of a slice never wait for the next slice. Under
+moves on in the next clocked cycle, so the last segments of a macroblock leave without the bins
+of the next one. The bit count and the mark of macroblock n do not wait for a bin of macroblock
+n + 1, and the last bytes and the bin count of a slice do not wait for the next slice. Under
 target-bits rate control in a frame one macroblock wide, the QP of macroblock n + 1 waits for
-the bit count of macroblock n, which always arrives. A cycle with ``o_bits_valid`` high and a
-cycle in which ``alr_nal`` takes an item are always clocked, because the unit on the other side
-sees each of them exactly once.
+the bit count of macroblock n. A cycle with ``o_bits_valid`` high and a cycle in which
+``alr_nal`` takes an item are clocked, because the unit on the other side sees each of them
+once.
 
 Timing
 ~~~~~~

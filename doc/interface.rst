@@ -91,8 +91,9 @@ transfer has a setup phase and at least one access phase. ``o_pready`` is high i
 access cycle of every transfer except a write to JOB_PUSH, which has exactly seven wait states
 while the job is checked, its macroblock and slice counts are computed and its byte cap is
 compared with the floor. The seven wait states apply to every write to JOB_PUSH, whether it is
-accepted or refused, including one with a partial strobe. The port therefore completes one
-transfer every two cycles, and a push takes nine. It takes one transfer at a time, so two
+accepted or refused, including one with a partial strobe. An access phase that a reset left on
+the bus has one wait state (see `Reset`_). The port therefore completes one transfer every two
+cycles, and a push takes nine. It takes one transfer at a time, so two
 register accesses never meet.
 
 A read returns the register contents of the cycle in which ``o_pready`` is high. A write takes
@@ -125,7 +126,9 @@ A transfer is refused with ``o_pslverr`` in these cases:
 * a refused push or pop (see `Jobs`_ and `Frame reports`_),
 * a write to RING_BASE or RING_SIZE while a job is allocated or an abort is in progress, or
   with a value that the register does not accept,
-* a write to RING_RDPTR with a value not below RING_SIZE.
+* a write to RING_RDPTR with a value not below RING_SIZE,
+* an access phase whose setup phase came before a reset or in a cycle with ``i_rst_n`` low (see
+  `Reset`_).
 
 A refused write changes nothing, apart from the ERROR bits that a refused push or pop sets. A
 write with a partial strobe is refused whatever the register, without setting any ERROR bit,
@@ -398,8 +401,8 @@ Entry field      Value
 ``idr_pic_id``   0 for the first job accepted after reset, then alternately 1 and 0. The
                  first job accepted after an abort takes the opposite of the last job
                  reported with FRAME_COMPLETE or FRAME_CAP_REACHED, or 0 when no job has
-                 had such a report since reset. Consecutive frames written whole to the
-                 ring therefore differ.
+                 had such a report since reset. Consecutive frames reported with
+                 FRAME_COMPLETE or FRAME_CAP_REACHED therefore differ.
 ================ ==========================================================================
 
 Jobs start in push order. A job stays allocated until the host releases its report with
@@ -483,8 +486,8 @@ therefore packed without padding, and a frame starts at the offset given in its 
 
 No interrupt marks progress in the ring, and a frame that is larger than the free space
 completes only if the host frees space while the frame is written. A host that frees space
-only when it takes frame reports must keep RING_SIZE above the bytes of every reported frame
-that it has not consumed plus the largest frame in work. A nonzero BYTE_CAP bounds that frame.
+only when it takes frame reports must keep RING_SIZE above the bytes of every frame that it has
+not consumed plus the largest frame in work. A nonzero BYTE_CAP bounds that frame.
 Any other host must poll RING_WRPTR while frames are written.
 
 RING_BASE and RING_SIZE are accepted only while no job is allocated and no abort is in
@@ -666,8 +669,9 @@ Signal               Rule
                      RRESP[1] set, also during an abort and after an earlier error of the
                      frame. Every such cycle sets ERROR.READ_BUS_ERROR and IRQ_STATUS.ERROR,
                      and outside an abort starts one.
-``i_write_error``    The same for write responses with BRESP[1] set (from ``alr_nal``) and
-                     ERROR.WRITE_BUS_ERROR
+``i_write_error``    High for one cycle after every write response with BRESP[1] set that
+                     ``alr_nal`` takes, also during an abort and after an earlier error of
+                     the frame, with the same effect on ERROR.WRITE_BUS_ERROR
 ``o_flush``          High during an abort, at least two cycles
 ``i_unit_idle``      One bit per unit in CLK_FORCE order, high when the unit has nothing in
                      flight. ``o_flush`` falls after the first cycle, from the second cycle
@@ -695,7 +699,8 @@ resource in the same cycle. Where the order is free the table says so.
        between the transfers sees the freed slot and is accepted.
    * - Push while four jobs are allocated
      - Refused with ERROR.PUSH_FULL after the usual seven wait states. No slot or report is
-       overwritten. During an abort ERROR.PUSH_INVALID is set as well.
+       overwritten. When an abort is in progress in the cycle in which the push
+       completes, ERROR.PUSH_INVALID is set as well.
    * - Push and an abort
      - CTRL and JOB_PUSH are both register writes and never meet. When an error response
        starts an abort in the cycle in which a push completes, the push is accepted first and
@@ -721,10 +726,9 @@ resource in the same cycle. Where the order is free the table says so.
      - A frame that alr_fetch takes in the cycle in which the abort is requested counts as
        started and reports FRAME_ABORTED (or the error status).
    * - Abort request during an abort
-     - CTRL.ABORT has no effect. An error response sets its ERROR bit and IRQ_STATUS.ERROR
-       only.
+     - CTRL.ABORT has no effect. An error response has the effect given in `Abort`_.
    * - Two abort causes in one cycle
-     - One abort. A read error takes precedence over a write error, both over CTRL.
+     - One abort, with the precedence given in `Abort`_.
    * - A write address and its data
      - The first beat can be valid in the cycle of the address or later, never earlier, and
        its WVALID does not wait for AWREADY (see `AXI write manager`_).
@@ -745,7 +749,9 @@ resource in the same cycle. Where the order is free the table says so.
    * - RING_RDPTR write while a job is allocated or during an abort
      - Accepted. The writer uses the new value as described in `Bitstream ring`_.
    * - Register transfer in the first cycle after reset
-     - Accepted normally, with zero wait states (seven for a push).
+     - A transfer whose setup phase is in that cycle is accepted normally, with zero wait
+       states (seven for a push). An access phase in that cycle is refused, as described in
+       `Reset`_.
    * - Reset during a transfer
      - ``o_pready`` is low while ``i_rst_n`` is low. The transfer is then refused with
        ``o_pslverr`` and has no effect, as described in `Reset`_.
