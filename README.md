@@ -1,9 +1,9 @@
 # Alruba-AVC
 
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
-frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second on
-one 533 MHz clock on ASAP7, for frames of at most about 247 bins per macroblock on average, and
-writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
+frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second for
+frames of at most 247 bins per macroblock on average (see Measured results), on one 533 MHz
+clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
 the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
 one level interrupt. Its decision and entropy-coding
 algorithms follow the 4320p60 H.264/AVC intra-frame encoder chip paper (sections II and III):
@@ -124,7 +124,7 @@ shows no other failure.
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
 | CABAC bins per cycle at QP 22 | at least 3 | 3.61 | `make test` (`top.perf`) |
-| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target; 68.5 at 4320p60 and 533 MHz) | 183.7 on average, with 525.1 bins per macroblock; 36 of the 80 frames above 64. The coder sets the pace above about 247 bins per macroblock (3.61 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
+| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 183.7 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 247 bins per macroblock (3.61 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
@@ -191,7 +191,7 @@ its reason.
   top-line loads and four round trips in series, each won by a later candidate, fall inside its
   time. The second attempt opens a macroblock as soon as it is taken and starts blocks 0 and 1
   once source rows 0 to 7 and the top line are in, which brought the figure down from 116. The
-  average (38.8) and the alternating frames (54.1) are met. `top.targets` fails on it.
+  average (38.8) and the alternating frames (54.1) are met.
 - An Intra 8x8 block set up while `alr_rec` holds its input for an Intra 16x16 macroblock can
   commit a later candidate without candidate 0 ever entering `alr_rec`, as the run rule allows
   (2 blocks in `loop.schedule`). Rank 2 and rank 3 after one run are reachable but no test hits
@@ -280,11 +280,9 @@ its reason.
   not been synthesized again since (nor since the changes of the `o_busy` paths of `alr_nal` and
   `alr_fetch`). Every other endpoint meets, with +21.0 ps in `alr_rec` the next worst and
   +334.6 ps at the worst clock gate enable.
-- `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc` (23,151 cells placed, WC setup
-  and hold +25.9 and +46.9 ps, BC +402.4 and +8.8 ps, no DRC violation), for `alr_nbr` in its
-  second attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers, BC hold
-  +3.7 ps) and for `alr_regs` on the present RTL (20,392 cells placed, BC hold +10.8 ps).
-  `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
+- `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc`, for `alr_nbr` in its second
+  attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers) and for
+  `alr_regs` on the present RTL, with the figures of the layout table above. `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
   the path from `i_ring_rdptr` to `o_busy` that was later withdrawn (below), met setup and hold
   after global routing (+18.3 ps at WC), and its router was killed by the kernel in its second
   pass when the shared machine ran out of memory (9.0 GiB resident, 7,165 violations after the
@@ -350,5 +348,5 @@ its reason.
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
   but such a frame codes far below the 4320p60 rate.
-- `top.targets` fails on the two missed targets above. `dv/known_failures.txt` excuses exactly
-  these two (`loop_max` and `duty_cabac_qp37`), and any other missed target fails `make test`.
+- `top.targets` fails on the two missed targets above (`loop_max` and `duty_cabac_qp37`), which
+  `dv/known_failures.txt` lists.
