@@ -253,12 +253,11 @@ register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``)
 ``alr_fd`` had 165,864 cells and +139.9 ps on the same path before the luma record changed.
 
 The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The four
-runs were made one after the other at nice level 5, beside the whole-design run and the layout
-of ``alr_regs``, under a load of 8 to 12. They took 4, 1.5, 1.5 and 8 minutes. In ``alr_fetch``
+runs were made one after the other at nice level 5, beside a whole-design synthesis and the
+layout of ``alr_regs``, under a load of 8 to 12. They took 4, 1.5, 1.5 and 8 minutes. In ``alr_fetch``
 and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few gates,
 apart from the read pointer compare of ``alr_nal_axi``, which wakes the writer when the host frees
-ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone. Before that
-change the unit had +206.5 ps on the same range loop (148,186 cells).
+ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone.
 
 The other units were timed alone by the same target on earlier RTL. ``alr_se`` with the run-long
 wait +147.4 ps (518,037 cells), and ``alr_rc`` +47.1 ps (``i_bits`` to ``total_r``). The
@@ -267,9 +266,7 @@ slack fell from +144.7 ps, and the cause has not been traced.
 
 In ``alr_regs`` the idle flags of the units are registered before STATUS.BUSY, so no path runs
 from ``i_unit_idle`` to ``o_prdata``. The worst path is the compare of a written RING_RDPTR value
-with RING_SIZE in the setup phase. On the same path the unit had +261.3 ps before an access phase
-that crosses a reset was refused, and +129.6 ps before the idle flags were registered. The
-refusal does not touch that compare, and the cause of the spread has not been traced.
+with RING_SIZE in the setup phase.
 
 Pipelining for timing
 ---------------------
@@ -542,10 +539,8 @@ that crosses a reset and the registered idle flags. It has 19,466 cells after sy
 tree synthesis found 340 hold endpoints and met hold with the 10 ps margin by inserting 323
 buffers, and global routing added one. The detailed router found 4,161 violations after its first
 pass and none after its fourth. On the routed layout the worst setup path at WC runs from
-``i_pwdata[1]`` to ``value_ok_r`` (+74.2 ps), and the worst hold path at BC has +10.8 ps. The run
-was made at nice level 5 with ``JOBS=3`` and the memory of the flow capped at 15 GB, beside the
-whole-design run, and took 38 minutes with a peak of 6.7 GiB. An earlier layout, with the port
-delays then taken from the ideal clock edge, needed 2,128 hold buffers for 834 endpoints.
+``i_pwdata[1]`` to ``value_ok_r``. The run was made at nice level 5 with ``JOBS=3`` and the
+memory of the flow capped at 15 GB, beside a whole-design synthesis.
 
 The range stage was run twice, with 4,090 cells after synthesis in the first run and 4,175 in
 the second, both at nice level 5 with ``JOBS=2`` under a load of about 20. The first run, with
@@ -571,14 +566,14 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Cells
      - Reason
    * - ``alr_nal``
-     - 31,664
+     - 31,875
      - Not finished after two attempts. The second was stopped by the kernel in the second pass of
        detailed routing, when the shared machine ran out of memory with 9.0 GiB resident in the
        router, below its 11 GB cap. Its first pass ended with 7,165 violations. No setup or hold
        endpoint failed after global routing (worst WC setup +18.3 ps). The first attempt ran out of
        the 8 GiB memory cap in its first routing pass, after missing setup by 66.7 ps on ``o_busy``.
    * - ``alr_fetch`` at MAX_WIDTH 1920
-     - 21,595, from the synthesis step of ``make pnr`` (39,411 at MAX_WIDTH 7680)
+     - 21,595, from the synthesis step of ``make pnr`` (39,506 at MAX_WIDTH 7680)
      - Not finished after two attempts. The second stopped in global routing, where detailed
        placement could not place one of the buffers of the slew repair (DPL-0036). After clock tree
        synthesis three endpoints missed setup at WC by up to 140.1 ps (-412.5 ps in total), from the
