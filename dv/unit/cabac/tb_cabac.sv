@@ -874,6 +874,85 @@ module tb_cabac;
   assert property (@(posedge clk) order_errors == 0)
   else $error("bypass bins left the merge out of order");
 
+  // Runs into stage 1: each transfer takes the bins of the oldest regular group from where the
+  // last one stopped, up to the next slice token, through the bin with mb_end, or to the end of
+  // the group. The groups are those the driver had accepted since the last flush, reset or abort.
+  reg_entry_t [REG_LANES-1:0] run_groups           [$];
+  int                         run_group_counts     [$];
+  int                         run_index = 0;
+  longint                     runs_checked = 0;
+  longint                     run_bins_checked = 0;
+
+  // a terminate bin has no context
+  function automatic bit lane_matches(alr_cabac_hpc_pkg::hpc_bin_t lane, reg_entry_t entry);
+    bit terminate = entry.kind == REG_TERMINATE;
+    return (lane.bin == entry.bin) && (lane.tag.mb_end == entry.mb_end)
+        && (lane.tag.bypass_count == entry.bypass_count)
+        && ((lane.coding.kind == alr_cabac_hpc_pkg::KIND_TERMINATE) == terminate)
+        && (terminate || (lane.coding.ctx == entry.ctx));
+  endfunction
+
+  task automatic check_stage1_runs();
+    reg_entry_t entry;
+    int         expected;
+    bit         same;
+    forever begin
+      @(posedge gated_clk);
+      if (!rst_n || flush || u_dut.restore) begin
+        run_groups.delete();
+        run_group_counts.delete();
+        run_index = 0;
+        continue;
+      end
+      if (u_dut.bin_valid && u_dut.bin_ready) begin
+        // slice tokens leave on their own
+        while (run_groups.size() != 0) begin
+          if (run_index >= run_group_counts[0]) begin
+            void'(run_groups.pop_front());
+            void'(run_group_counts.pop_front());
+            run_index = 0;
+          end else if (!(run_groups[0][run_index].kind inside {REG_BIN, REG_TERMINATE})) begin
+            run_index++;
+          end else begin
+            break;
+          end
+        end
+        if (run_groups.size() == 0) begin
+          fail("bins taken into stage 1 beyond the groups sent");
+        end else begin
+          expected = 0;
+          while (run_index + expected < run_group_counts[0]) begin
+            entry = run_groups[0][run_index+expected];
+            if (!(entry.kind inside {REG_BIN, REG_TERMINATE})) break;
+            expected++;
+            if (entry.mb_end) break;
+          end
+          same = int'(u_dut.bin_count) == expected;
+          for (int lane = 0; lane < expected; lane++) begin
+            same &= lane_matches(u_dut.lane_bins[lane], run_groups[0][run_index+lane]);
+          end
+          if (!same) begin
+            fail($sformatf(
+                 "run %0d into stage 1 differs: %0d bins, expected %0d from entry %0d of a group of %0d",
+                 runs_checked,
+                 u_dut.bin_count,
+                 expected,
+                 run_index,
+                 run_group_counts[0]
+                 ));
+          end
+          run_index += expected;
+          run_bins_checked += expected;
+          runs_checked++;
+        end
+      end
+      if (reg_valid && reg_ready) begin
+        run_groups.push_back(reg_entries);
+        run_group_counts.push_back(int'(reg_count));
+      end
+    end
+  endtask
+
   // cycles with bins in the coder or offered to it, and those held by the output or short of
   // bypass bins
   longint active_cycles = 0;
@@ -929,6 +1008,7 @@ module tb_cabac;
       monitor();
       count_coding();
       check_merge_order();
+      check_stage1_runs();
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
         $fatal(1, "watchdog: %0d of %0d slices after %0d cycles", slices_checked,
@@ -965,6 +1045,9 @@ module tb_cabac;
              regular_sent, bypass_sent, cycle, busy_cycles, coding_cycles);
     $display("%0d bypass bins checked in order at the merge, %0d macroblock marks checked",
              merge_bins_checked, marks_checked);
+    $display("%0d runs of %0d bins into stage 1 checked against the groups sent", runs_checked,
+             run_bins_checked);
+    if (runs_checked == 0) fail("no run into stage 1 checked");
     $display(
         "%0d bins in %0d active cycles (%0.2f per cycle), %0d cycles held by the output, %0d short of bypass bins",
         bins_coded, active_cycles, real'(bins_coded) / real'(active_cycles), stalled_cycles,
