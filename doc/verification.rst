@@ -1896,6 +1896,16 @@ pipeline holds a segment and nothing else in the coder can move, and runs it whi
 is empty. It survives ``cabac.short`` and is caught in ``cabac.pause``, where the faulty copy
 keeps the bit count of a macroblock inside the coder until 64 idle output cycles have passed.
 
+Row 80 negates the test of ``mb_end`` in the run length of ``alr_cabac_front``. A run then ends
+after its first bin, or after the second when the first closes a macroblock, so stage 1 gets
+about one regular bin per cycle instead of up to four. Stage 1 still ends every group at a
+macroblock end, so the stream, the bit counts, the marks and the verdicts stay correct, and only
+the throughput falls. In ``top.perf`` the faulty copy codes 1.19 bins per cycle at QP 22 against
+3.61 without the fault. ``cabac.stall`` catches the row in its first runs, because the
+testbench compares every transfer into stage 1 with the regular groups that it has sent. A run
+must hold the bins from where the previous run stopped up to the next slice token, through the
+bin with ``mb_end`` or to the end of the group, whichever comes first.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1963,6 +1973,9 @@ and layouts shared its eight cores (a load of 14 to 25), starting from an empty 
      - 17 min 34 s
    * - Row 31 on ``loop.schedule`` and row 81 on ``cabac.pause``
      - 87 s and 20 s
+   * - Rows 80 and 81 together, on ``cabac.stall`` and ``cabac.pause``, without ``nice`` at a
+       load of about 5.5
+     - 33 s
    * - The ten rows brought back (17 to 19, 22 to 24, 28, 29, 47 and 50), at ``JOBS=8`` so four
        rows side by side, at a load of about 5
      - 2 min 40 s
