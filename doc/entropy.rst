@@ -608,7 +608,10 @@ the emit stage's notion of a head. The coder runs on a clock gated by its own ``
 so a busy flag that drops while work is pending fails the comparison. Aborts alternate between
 a flush and a reset. The testbench also checks the bypass order at the merge: every run must
 continue the bypass stream, a regular bin may leave only once the bypass bins of the bin before
-it are out, and the bins of a group leave once each and in order. Each variant prints the bins
+it are out, and the bins of a group leave once each and in order. Every transfer into stage 1
+must hold the regular bins of the groups sent from where the previous run stopped, through the
+next slice token, the bin that closes a macroblock or the end of the group, whichever comes
+first, with their values, contexts, bypass counts and macroblock ends. Each variant prints the bins
 coded per cycle with bins in the coder or offered to it, with the cycles held by the output and
 the cycles in which the merge waited for bypass bins beside it. These figures depend on the
 random stalls of the variant and are not a throughput target.
