@@ -161,7 +161,7 @@ module alr_axi_wr_ring
   endtask
 
   // address channel
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
       awready_r <= 1'b0;
       aw_wait_r <= 1'b0;
@@ -214,7 +214,7 @@ module alr_axi_wr_ring
   end
 
   // data channel, beats follow the addresses in order
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
       wready_r <= 1'b0;
       w_wait_r <= 1'b0;
@@ -300,7 +300,7 @@ module alr_axi_wr_ring
   end
 
   // responses in order
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
       bvalid_r <= 1'b0;
       bresp_r  <= AXI_RESP_OKAY;
@@ -322,7 +322,7 @@ module alr_axi_wr_ring
   end
 
   // host reader, bytes between its pointer and the writer's
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     cycle         <= cycle + 1;
     rdptr_write_r <= 1'b0;
     if (write_stall_cycles != 0) write_stall_cycles--;

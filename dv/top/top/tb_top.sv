@@ -76,41 +76,88 @@ module tb_top;
   bit   reset_request = 1'b1;
   always #1 clk = ~clk;
 
+  // host state
+  alr_apb_driver                     apb;
+  string                             build_dir;
+  string                             case_dir;
+  string                             case_name;
+  bit                                enforce_targets;
+  int unsigned                       targets_missed;
+  longint unsigned                   cycle;
+  longint unsigned                   max_cycles;
+  int unsigned                       failures;
+  bit                                collisions_running = 1'b0;
+
+  host_job_t                         jobs                      [          $];
+  int unsigned                       pending                   [          $];
+  queued_t                           queued                    [          $];
+  report_t                           to_verify                 [          $];
+  result_t                           results                   [          $];
+  result_t                           case_results              [          $];
+  logic            [            7:0] stream                    [          $];
+  logic            [           31:0] shadow                    [SHADOW_REGS];
+  int unsigned                       next_slot;
+  addr_t                             ring_base;
+  longint unsigned                   ring_size;
+  logic            [           31:0] host_wrptr;
+  logic            [           31:0] reader_rdptr;
+  longint unsigned                   rdptr;
+  longint unsigned                   frame_start;
+  bit                                aborting;
+  bit                                abort_by_host;
+  bit                                abort_read_error;
+  bit                                abort_write_error;
+  int unsigned                       abort_status_seen;
+  bit                                read_error_armed;
+  bit                                write_error_armed;
+  bit                                read_error_reported;
+  bit                                write_error_reported;
+  longint unsigned                   last_progress;
+
+  // reset requests
+  int unsigned                       reset_mode;
+  longint unsigned                   reset_arg;
+  longint unsigned                   reset_armed_at;
+  bit                                reset_armed;
+  bit                                reset_hit;
+  bit                                first_access_exact = 1'b0;
+  longint unsigned                   loop_base;
+
   // dut ports
-  logic                    irq;
-  logic                    arvalid;
-  logic                    arready;
-  logic  [   AXI_ID_W-1:0] arid;
-  addr_t                   araddr;
-  logic  [  AXI_LEN_W-1:0] arlen;
-  logic  [            2:0] arsize;
-  logic  [            1:0] arburst;
-  logic  [            3:0] arcache;
-  logic  [            2:0] arprot;
-  logic                    rvalid;
-  logic                    rready;
-  logic  [   AXI_ID_W-1:0] rid;
-  logic  [  RD_DATA_W-1:0] rdata;
-  logic  [            1:0] rresp;
-  logic                    rlast;
-  logic                    awvalid;
-  logic                    awready;
-  logic  [   AXI_ID_W-1:0] awid;
-  addr_t                   awaddr;
-  logic  [  AXI_LEN_W-1:0] awlen;
-  logic  [            2:0] awsize;
-  logic  [            1:0] awburst;
-  logic  [            3:0] awcache;
-  logic  [            2:0] awprot;
-  logic                    wvalid;
-  logic                    wready;
-  logic  [  WR_DATA_W-1:0] wdata;
-  logic  [WR_DATA_W/8-1:0] wstrb;
-  logic                    wlast;
-  logic                    bvalid;
-  logic                    bready;
-  logic  [   AXI_ID_W-1:0] bid;
-  logic  [            1:0] bresp;
+  logic                              irq;
+  logic                              arvalid;
+  logic                              arready;
+  logic            [   AXI_ID_W-1:0] arid;
+  addr_t                             araddr;
+  logic            [  AXI_LEN_W-1:0] arlen;
+  logic            [            2:0] arsize;
+  logic            [            1:0] arburst;
+  logic            [            3:0] arcache;
+  logic            [            2:0] arprot;
+  logic                              rvalid;
+  logic                              rready;
+  logic            [   AXI_ID_W-1:0] rid;
+  logic            [  RD_DATA_W-1:0] rdata;
+  logic            [            1:0] rresp;
+  logic                              rlast;
+  logic                              awvalid;
+  logic                              awready;
+  logic            [   AXI_ID_W-1:0] awid;
+  addr_t                             awaddr;
+  logic            [  AXI_LEN_W-1:0] awlen;
+  logic            [            2:0] awsize;
+  logic            [            1:0] awburst;
+  logic            [            3:0] awcache;
+  logic            [            2:0] awprot;
+  logic                              wvalid;
+  logic                              wready;
+  logic            [  WR_DATA_W-1:0] wdata;
+  logic            [WR_DATA_W/8-1:0] wstrb;
+  logic                              wlast;
+  logic                              bvalid;
+  logic                              bready;
+  logic            [   AXI_ID_W-1:0] bid;
+  logic            [            1:0] bresp;
 
   alr_apb_if apb_if (
       .clk  (clk),
@@ -538,52 +585,6 @@ module tb_top;
       .i_gated_clk     (u_dut.gated_clk),
       .i_unit_outputs  (unit_outputs)
   );
-
-  // host state
-  alr_apb_driver          apb;
-  string                  build_dir;
-  string                  case_dir;
-  string                  case_name;
-  bit                     enforce_targets;
-  int unsigned            targets_missed;
-  longint unsigned        cycle;
-  longint unsigned        max_cycles;
-  int unsigned            failures;
-
-  host_job_t              jobs                      [          $];
-  int unsigned            pending                   [          $];
-  queued_t                queued                    [          $];
-  report_t                to_verify                 [          $];
-  result_t                results                   [          $];
-  result_t                case_results              [          $];
-  logic            [ 7:0] stream                    [          $];
-  logic            [31:0] shadow                    [SHADOW_REGS];
-  int unsigned            next_slot;
-  addr_t                  ring_base;
-  longint unsigned        ring_size;
-  logic            [31:0] host_wrptr;
-  logic            [31:0] reader_rdptr;
-  longint unsigned        rdptr;
-  longint unsigned        frame_start;
-  bit                     aborting;
-  bit                     abort_by_host;
-  bit                     abort_read_error;
-  bit                     abort_write_error;
-  int unsigned            abort_status_seen;
-  bit                     read_error_armed;
-  bit                     write_error_armed;
-  bit                     read_error_reported;
-  bit                     write_error_reported;
-  longint unsigned        last_progress;
-
-  // reset requests
-  int unsigned            reset_mode;
-  longint unsigned        reset_arg;
-  longint unsigned        reset_armed_at;
-  bit                     reset_armed;
-  bit                     reset_hit;
-  bit                     first_access_exact = 1'b0;
-  longint unsigned        loop_base;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -2006,17 +2007,16 @@ module tb_top;
   localparam logic [APB_ADDR_W-1:0] REG_BYTE_CAP = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_OPTIONS = 12'h064;
 
-  bit              collisions_running = 1'b0;
   bit              trial_active = 1'b0;
   int unsigned     trial_source = 0;
   bit              trial_gate_r = 1'b0;
   longint unsigned trial_open_edge = 0;
   longint unsigned trial_done_edge = 0;
-  longint unsigned trial_rises               [      $];
-  longint unsigned trial_handshakes          [      $];
+  longint unsigned trial_rises         [      $];
+  longint unsigned trial_handshakes    [      $];
   logic            trial_irq_r = 1'b0;
-  bit              trial_hit                 [SOURCES] [ACCESSES];
-  int unsigned     trial_count               [SOURCES] [ACCESSES];
+  bit              trial_hit           [SOURCES] [ACCESSES];
+  int unsigned     trial_count         [SOURCES] [ACCESSES];
 
   // edges are named by the cycle count sampled at them
   always @(posedge clk) begin
