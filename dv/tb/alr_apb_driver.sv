@@ -16,6 +16,7 @@ package alr_apb_driver_pkg;
     int unsigned       idle_max;
     int unsigned       wait_limit;
     int unsigned       transfers;
+    int unsigned       other_pct;
 
     function new(virtual alr_apb_if bus);
       vif        = bus;
@@ -23,6 +24,7 @@ package alr_apb_driver_pkg;
       idle_max   = 0;
       wait_limit = 64;
       transfers  = 0;
+      other_pct  = 0;
     endfunction
 
     // callers start and end right after a rising edge
@@ -47,8 +49,32 @@ package alr_apb_driver_pkg;
       if (idle_max > idle_min) begin
         cycles += $urandom_range(idle_max - idle_min);
       end
-      if (cycles != 0) begin
+      if (cycles != 0 && other_pct != 0) begin
+        other_transfers(cycles);
+      end else if (cycles != 0) begin
         idle(cycles);
+      end
+    endtask
+
+    // transfers to other completers, seen here with PSEL low and PENABLE high in their access
+    // phases, which follow a setup phase and can have wait states
+    task automatic other_transfers(int unsigned cycles);
+      logic enable;
+      enable = 1'b0;
+      for (int unsigned c = 0; c < cycles; c++) begin
+        if (enable) begin
+          enable = $urandom_range(2) == 0;
+        end else begin
+          enable = c != 0 && $urandom_range(99) < other_pct;
+        end
+        vif.psel    <= 1'b0;
+        vif.penable <= enable;
+        vif.pwrite  <= 1'($urandom);
+        vif.paddr   <= APB_ADDR_W'($urandom);
+        vif.pwdata  <= APB_DATA_W'($urandom);
+        vif.pstrb   <= 4'($urandom);
+        vif.pprot   <= 3'($urandom);
+        @(posedge vif.clk);
       end
     endtask
 

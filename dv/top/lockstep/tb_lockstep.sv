@@ -35,6 +35,7 @@ module tb_lockstep;
   localparam logic [31:0] ERROR_WRITE_BUS = 32'h08;
 
   localparam int unsigned STALL_LIMIT = 200_000;
+  localparam int unsigned OTHER_PENABLE_PCT = 50;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -1175,9 +1176,10 @@ module tb_lockstep;
     end
     $display("CLK_FORCE of the forced copy is that of the gated copy xor %03h", force_mask);
 
-    apb          = new(apb_if);
-    apb.idle_min = 0;
-    apb.idle_max = 2;
+    apb           = new(apb_if);
+    apb.idle_min  = 0;
+    apb.idle_max  = 2;
+    apb.other_pct = OTHER_PENABLE_PCT;
     apb.release_bus();
     u_source.latency_min  = 1;
     u_source.latency_max  = 300;

@@ -44,6 +44,7 @@ module tb_top;
   localparam int unsigned QUIET_CYCLES = 10_000;
   localparam int unsigned STALL_LIMIT = 400_000;
   localparam int unsigned IRQ_LIMIT = 2_000_000;
+  localparam int unsigned OTHER_PENABLE_PCT = 50;
   localparam real LOOP_AVERAGE_TARGET = 64.0;
   localparam real LOOP_MAX_TARGET = 96.0;
   localparam real BINS_PER_CYCLE_TARGET = 3.0;
@@ -2970,6 +2971,9 @@ module tb_top;
     apb          = new(apb_if);
     apb.idle_min = 0;
     apb.idle_max = 2;
+    if (!$value$plusargs("other_penable=%d", apb.other_pct)) begin
+      apb.other_pct = OTHER_PENABLE_PCT;
+    end
     apb.release_bus();
     ring_base   = addr_t'(32'h4000_0000);
     ring_size   = 65536;
