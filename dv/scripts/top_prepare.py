@@ -27,6 +27,9 @@ BUS_KNOBS = (("ar_stall", "20"), ("r_stall", "10"), ("aw_stall", "20"), ("w_stal
 HOST_KNOBS = (("host_pause", "30"), ("host_rate", "16"), ("stall_run", "1"))
 AXI_RESP = {"okay": 0, "exokay": 1, "slverr": 2, "decerr": 3}
 SWITCHES = {"clk_force": "value", "first_access": "exact"}
+CHECKS = ("ports",)
+SYNCS = ("drain", "clear_errors", "ring")
+JOB_SLOTS = 4
 EVENT_MODES = {"abort": ("at", "read", "full", "mb"), "reset": ("at", "read", "write", "mb")}
 JOB_ALTERNATING = 1
 MB_LIMIT_BITS = 3200
@@ -518,17 +521,76 @@ def job_registers(job):
     return qp, qp_reg, offset, options
 
 
+def run_model(model, name, job, base, idr, level, cap):
+    """The model on one job with one idr_pic_id, and its results."""
+    width, height = (int(v) for v in job["size"].split("x"))
+    qp, _, offset, _ = job_registers(job)
+    job_dir = base + "_trace"
+    command = [model, "--width", str(width), "--height", str(height), "--qp", str(qp),
+               "--slice-mbs", str(job["slice_mbs"]), "--chroma-offset", str(offset),
+               "--deblock-disable", job["deblock_disable"], "--level", str(level),
+               "--idr-pic-id", str(idr), "--in", job["source"], "--out", base + ".264",
+               "--recon", base + ".yuv", "--trace", job_dir]
+    if job.get("rc", "0") == "1":
+        command += ["--rc-enable", "1", "--target-bits", str(number(job.get("target", "0"))),
+                    "--qp-min", job.get("qp_min", "0"), "--qp-max", job.get("qp_max", "51"),
+                    "--aq-strength", job.get("aq", "0")]
+    if cap:
+        command += ["--byte-cap", str(cap)]
+    report = base + "_mb.txt"
+    command += ["--mb-report", report]
+    result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT)
+    if result.returncode != 0:
+        raise CaseError(f"{name}: model failed on {job['name']}: {result.stderr.strip()}")
+    line = dict(zip(result.stdout.split()[::2], result.stdout.split()[1::2]))
+    if int(line["idr_pic_id"]) != idr:
+        raise CaseError(f"{name}: model coded {job['name']} with idr_pic_id "
+                        f"{line['idr_pic_id']}, {idr} asked")
+    stream = open(base + ".264", "rb").read()
+    if len(stream) != int(line["bytes"]):
+        raise CaseError(f"{name}: model reported {line['bytes']} bytes, wrote {len(stream)}")
+    rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
+    sizes = macroblock_sizes(job["name"], report, rows)
+    with open(base + "_bits.txt", "w") as handle:
+        handle.writelines(f"{a} {b} {int(bool(p))}\n" for a, b, p in sizes)
+    return line, stream, rows, sizes
+
+
+def alternate(model, name, job, index, idr, level, cap):
+    """The command line and summary of the model's run with the other idr_pic_id."""
+    base = os.path.join(os.path.dirname(job["source"]), f"job_{index}_alt")
+    line, _, _, sizes = run_model(model, name, job, base, idr ^ 1, level, cap)
+    return (f"alternate {index} {line['bins']} {line['bytes']} {sum(s[1] for s in sizes)} "
+            f"{line['status']}", f"{line['bytes']} bytes with idr_pic_id {idr ^ 1}")
+
+
 def prepare_case(name, out, model):
     case_dir = os.path.join(out, name)
     content_dir = os.path.join(out, "content")
     os.makedirs(case_dir, exist_ok=True)
     os.makedirs(content_dir, exist_ok=True)
     commands = []
-    idr = 0
     level = 62
     index = 0
     jobs = {}
     ring_offset, ring_size = 0, RING_SIZE
+
+    # idr_pic_id alternates over accepted jobs until an abort, after which it depends on the
+    # frames written whole. Every job that can be pushed after an abort is therefore coded with
+    # both values, and the testbench takes the one that the reports decide. Jobs listed since
+    # the host last drained the queue can be pushed after an abort or a bus error listed after
+    # them: for an abort those beyond the four that fill the queue, for a read error those after
+    # the job it hits, and for a write error all but the first.
+    idr = 0
+    idr_known = True
+    unsettled = []
+
+    def settle(first):
+        for position, index, job, job_idr, job_level, job_cap in reversed(unsettled[first:]):
+            command, note = alternate(model, name, job, index, job_idr, job_level, job_cap)
+            commands.insert(position + 1, command)
+            print(f"{name} job {index} {job['name']}: {note} as well")
+        unsettled.clear()
 
     for keyword, fields in read_case(name):
         if keyword == "ring":
@@ -548,6 +610,7 @@ def prepare_case(name, out, model):
             wm, hm = (width + 15) // 16, (height + 15) // 16
             mbs = wm * hm
             slice_mbs = mbs if job.get("slice", "frame") == "frame" else number(job["slice"])
+            job["slice_mbs"] = slice_mbs
             aligned = (width + 15) & ~15
             luma_stride = number(job.get("luma_stride", str(aligned)))
             chroma_stride = number(job.get("chroma_stride", str(aligned)))
@@ -561,47 +624,24 @@ def prepare_case(name, out, model):
             flags = 0
             status = 0
             summary = "refused at push"
+            other = None
 
             if accept:
+                frame_bytes = width * height * 3 // 2
                 content, _, frame = job["content"].partition(":")
                 frame = int(frame or job.get("frame", "0"))
                 source = gen_content.generate(content_dir, content, width, height, frame + 1)
-                frame_bytes = width * height * 3 // 2
                 with open(source, "rb") as handle:
                     handle.seek(frame * frame_bytes)
-                    data = handle.read(frame_bytes)
+                    pixels = handle.read(frame_bytes)
                 base = os.path.join(case_dir, f"job_{index}")
                 with open(base + ".nv12", "wb") as handle:
-                    handle.write(data)
-                job_dir = base + "_trace"
-                command = [model, "--width", str(width), "--height", str(height), "--qp", str(qp),
-                           "--slice-mbs", str(slice_mbs), "--chroma-offset", str(offset),
-                           "--deblock-disable", job["deblock_disable"], "--level", str(level),
-                           "--idr-pic-id", str(idr), "--in", base + ".nv12", "--out",
-                           base + ".264", "--recon", base + ".yuv", "--trace", job_dir]
-                if job.get("rc", "0") == "1":
-                    command += ["--rc-enable", "1", "--target-bits", str(target), "--qp-min",
-                                job.get("qp_min", "0"), "--qp-max", job.get("qp_max", "51"),
-                                "--aq-strength", job.get("aq", "0")]
-                if cap:
-                    command += ["--byte-cap", str(cap)]
-                report = base + "_mb.txt"
-                command += ["--mb-report", report]
-                result = subprocess.run(command, capture_output=True, text=True,
-                                        timeout=TIMEOUT)
-                if result.returncode != 0:
-                    raise CaseError(f"{name}: model failed on {job['name']}: "
-                                    f"{result.stderr.strip()}")
-                line = dict(zip(result.stdout.split()[::2], result.stdout.split()[1::2]))
+                    handle.write(pixels)
+                job["source"] = base + ".nv12"
+                line, stream, rows, sizes = run_model(model, name, job, base, idr, level, cap)
                 bins, nbytes = int(line["bins"]), int(line["bytes"])
-                stream = open(base + ".264", "rb").read()
-                if len(stream) != nbytes:
-                    raise CaseError(f"{name}: model reported {nbytes} bytes, wrote {len(stream)}")
-                rows = [list(map(int, t.split())) for t in open(os.path.join(job_dir, "mb_0.txt"))]
-                sizes = macroblock_sizes(job["name"], report, rows)
-                with open(base + "_bits.txt", "w") as handle:
-                    handle.writelines(f"{a} {b} {int(bool(p))}\n" for a, b, p in sizes)
                 mb_bits = sum(s[1] for s in sizes)
+                job_dir = base + "_trace"
                 reduced = [int(t.split()[4]) for t in open(os.path.join(job_dir, "cap_0.txt"))]
                 status = int(line["status"])
                 notes = check_requirements(job, job_dir, stream, rows, int(line["zero_words"]),
@@ -617,13 +657,22 @@ def prepare_case(name, out, model):
                                 f"qp {min(r[9] for r in rows)} to {max(r[9] for r in rows)}")
                 if cap:
                     summary += f", cap {cap}, {sum(reduced)} macroblocks reduced"
-                idr ^= 1
+                summary += f", idr_pic_id {idr}"
+                if not idr_known:
+                    other, note = alternate(model, name, job, index, idr, level, cap)
+                    summary += f" ({note})"
 
             commands.append(
                 f"job {index} {int(accept)} {width} {height} {mbs} {qp} {luma_addr} {chroma_addr} "
                 f"{luma_stride} {chroma_stride} {height << 16 | width} {slice_mbs} {qp_reg} "
                 f"{target} {cap} {options} {bins} {nbytes} {int(job.get('full_push', '0'))} "
-                f"{flags} {mb_bits} {status} {job['name']}")
+                f"{flags} {mb_bits} {status} {idr if accept else 0} {job['name']}")
+            if other:
+                commands.append(other)
+            elif accept:
+                unsettled.append((len(commands) - 1, index, job, idr, level, cap))
+            if accept:
+                idr ^= 1
             if cap and not accept:
                 summary += f", cap {cap}"
             print(f"{name} job {index} {job['name']} {job.get('content', '-')} {width}x{height} "
@@ -644,6 +693,8 @@ def prepare_case(name, out, model):
             commands.append("bus " + " ".join(map(str, values)))
         elif keyword in ("drain", "wait_irq", "clear_errors"):
             commands.append(keyword)
+            if keyword in SYNCS:
+                unsettled.clear()
         elif keyword == "hold":
             commands.append(f"hold {number(fields['cycles'])}")
         elif keyword == "write_stall":
@@ -657,7 +708,11 @@ def prepare_case(name, out, model):
                             f"{number(fields[mode])}")
             ring_offset = None
             if keyword == "reset":
-                idr = 0
+                idr, idr_known = 0, True
+                unsettled.clear()
+            else:
+                settle(JOB_SLOTS)
+                idr_known = False
         elif keyword == "read_error":
             target_job = jobs[fields["job"]]
             _, luma_addr, _, luma_stride, _, _, height = target_job
@@ -667,11 +722,23 @@ def prepare_case(name, out, model):
             resp = AXI_RESP[fields.get("resp", "slverr")]
             commands.append(f"read_error {low} {high} {resp}")
             ring_offset = None
+            if resp & 2:
+                hits = [place for place, entry in enumerate(unsettled)
+                        if entry[1] == target_job[0]]
+                settle(hits[0] + 1 if hits else 0)
+                idr_known = False
         elif keyword == "write_error":
-            commands.append(f"write_error {AXI_RESP[fields.get('resp', 'slverr')]}")
+            resp = AXI_RESP[fields.get("resp", "slverr")]
+            commands.append(f"write_error {resp}")
             ring_offset = None
-        elif keyword == "ports":
-            commands.append("ports")
+            if resp & 2:
+                settle(1)
+                idr_known = False
+        elif keyword in CHECKS:
+            commands.append(keyword)
+            ring_offset = 0
+            idr, idr_known = 0, True
+            unsettled.clear()
         elif keyword in SWITCHES:
             commands.append(f"{keyword} {number(fields[SWITCHES[keyword]])}")
         else:

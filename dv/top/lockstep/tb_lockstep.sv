@@ -1,6 +1,7 @@
 module tb_lockstep;
   import alr_pkg::*;
   import alr_apb_driver_pkg::*;
+  import alr_idr_rule_pkg::*;
 
   parameter int unsigned MAX_WIDTH = 7680;
   parameter int unsigned READ_OUTSTANDING = 8;
@@ -46,6 +47,9 @@ module tb_lockstep;
     logic [31:0]     shadow[SHADOW_REGS];
     longint unsigned bytes;
     int unsigned     status;
+    int unsigned     idr;
+    string           variant;
+    bit              after_abort;
     string           name;
   } job_t;
 
@@ -302,6 +306,7 @@ module tb_lockstep;
   bit                     force_changes;
   logic            [31:0] force_value;
   job_t                   jobs                 [          $];
+  job_t                   alternates           [int];
   int unsigned            pending              [          $];
   queued_t                queued               [          $];
   report_t                to_verify            [          $];
@@ -495,6 +500,43 @@ module tb_lockstep;
     reg_access(1'b0, addr, '0, 1'b0, data);
   endtask
 
+  // abort causes seen on the bus since the last accepted push, and the idr_pic_id of each
+  // report, decided from the statuses read before it
+  alr_idr_rule idr_rule;
+  bit          abort_since_push;
+
+  always @(posedge clk) begin
+    if (rst_n && ((rvalid && gated.rready && rresp[1]) || (bvalid && gated.bready && bresp[1])
+        || (apb_if.psel && apb_if.penable && gated.pready && !gated.pslverr && apb_if.pwrite
+        && apb_if.paddr == REG_CTRL && apb_if.pwdata[0]))) begin
+      abort_since_push = 1'b1;
+    end
+  end
+
+  // the job takes the model's run with the idr_pic_id that the reports decide
+  function automatic void decide_idr(int unsigned index, int unsigned status);
+    int unsigned idr;
+    job_t        other;
+    idr = idr_rule.next(status == FRAME_COMPLETE || status == FRAME_CAP_REACHED,
+                        jobs[index].after_abort);
+    if (idr == jobs[index].idr) begin
+      return;
+    end
+    if (!alternates.exists(index)) begin
+      fail($sformatf(
+           "%s takes idr_pic_id %0d by its reports, the model coded it with %0d only",
+           jobs[index].name,
+           idr,
+           jobs[index].idr
+           ));
+      return;
+    end
+    other             = alternates[index];
+    other.after_abort = jobs[index].after_abort;
+    alternates[index] = jobs[index];
+    jobs[index]       = other;
+  endfunction
+
   function automatic void load_bytes(string path, ref logic [7:0] data[$]);
     int fd;
     int value;
@@ -511,6 +553,11 @@ module tb_lockstep;
 
   function automatic string job_file(int unsigned index, string suffix);
     return $sformatf("%s/job_%0d%s", case_dir, index, suffix);
+  endfunction
+
+  // the model's output for the idr_pic_id that the job takes
+  function automatic string model_file(int unsigned index, string suffix);
+    return job_file(index, {jobs[index].variant, suffix});
   endfunction
 
   // ring reader
@@ -541,7 +588,7 @@ module tb_lockstep;
   // frames against the model
   task automatic check_frame(int unsigned index, longint unsigned first, longint unsigned bytes);
     logic [7:0] expected[$];
-    load_bytes(job_file(index, ".264"), expected);
+    load_bytes(model_file(index, ".264"), expected);
     if (bytes != expected.size()) begin
       fail($sformatf(
            "%s: %0d bytes reported, model wrote %0d", jobs[index].name, bytes, expected.size()));
@@ -568,7 +615,7 @@ module tb_lockstep;
     foreach (to_verify[i]) begin
       if (to_verify[i].status != FRAME_COMPLETE && to_verify[i].status != FRAME_CAP_REACHED &&
           to_verify[i].status != FRAME_CANCELLED) begin
-        load_bytes(job_file(to_verify[i].job, ".264"), part);
+        load_bytes(model_file(to_verify[i].job, ".264"), part);
         expected = {expected, part};
       end
     end
@@ -744,6 +791,7 @@ module tb_lockstep;
       report.status = info[10:8];
       report.offset = offset;
       report.bytes  = bytes;
+      decide_idr(entry.job, report.status);
       check_status(entry, report.status);
       reg_write(REG_REPORT_POP, 32'h0);
       if (reset_hit) begin
@@ -812,7 +860,9 @@ module tb_lockstep;
       return;
     end
     queued.push_back('{job: pending[0], slot: next_slot});
-    next_slot = (next_slot + 1) % JOB_SLOTS;
+    jobs[pending[0]].after_abort = abort_since_push;
+    abort_since_push             = 1'b0;
+    next_slot                    = (next_slot + 1) % JOB_SLOTS;
     void'(pending.pop_front());
     last_progress = cycle;
   endtask
@@ -911,6 +961,8 @@ module tb_lockstep;
     queued.delete();
     to_verify.delete();
     pending.delete();
+    idr_rule.restart();
+    abort_since_push  = 1'b0;
     next_slot         = 0;
     aborting          = 1'b0;
     abort_by_host     = 1'b0;
@@ -1021,7 +1073,7 @@ module tb_lockstep;
     int unsigned mb_bits;
     if ($sscanf(
             line,
-            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
             keyword,
             job.index,
             accept,
@@ -1045,8 +1097,9 @@ module tb_lockstep;
             flags,
             mb_bits,
             job.status,
+            job.idr,
             job.name
-        ) != 24) begin
+        ) != 25) begin
       $fatal(1, "bad job line: %s", line);
     end
     if (!accept || full_push != 0 || job.index != jobs.size()) begin
@@ -1105,6 +1158,17 @@ module tb_lockstep;
         u_ring.stall_run      = values[11];
       end
       "job":   load_job(line);
+      "alternate": begin
+        job_t job;
+        void'($sscanf(line, "%s %d", keyword, first));
+        job = jobs[first];
+        void'($sscanf(
+            line, "%s %d %d %d %d %d", keyword, first, values[0], job.bytes, values[1], job.status
+        ));
+        job.idr           = 1 - job.idr;
+        job.variant       = "_alt";
+        alternates[first] = job;
+      end
       "drain": drain();
       "hold": begin
         void'($sscanf(line, "%s %d", keyword, first));
@@ -1176,6 +1240,7 @@ module tb_lockstep;
     end
     $display("CLK_FORCE of the forced copy is that of the gated copy xor %03h", force_mask);
 
+    idr_rule      = new();
     apb           = new(apb_if);
     apb.idle_min  = 0;
     apb.idle_max  = 2;

@@ -1,6 +1,7 @@
 module tb_top;
   import alr_pkg::*;
   import alr_apb_driver_pkg::*;
+  import alr_idr_rule_pkg::*;
   import tb_top_pkg::*;
 
   parameter int unsigned MAX_WIDTH = 7680;
@@ -90,6 +91,7 @@ module tb_top;
   bit                                collisions_running = 1'b0;
 
   host_job_t                         jobs                      [          $];
+  host_job_t                         alternates                [int];
   int unsigned                       pending                   [          $];
   queued_t                           queued                    [          $];
   report_t                           to_verify                 [          $];
@@ -599,38 +601,51 @@ module tb_top;
     $error("%s: %s", case_name, text);
   endfunction
 
-  // macroblock bits to rate control against the model, in coding order, once each
+  // macroblock bits to rate control against the model, in coding order, once each. Before
+  // the report of a job coded with both idr_pic_id values decides, either model's bits pass,
+  // and the bits of a complete frame are checked again once it has.
   int unsigned slot_job      [JOB_SLOTS];
   int unsigned model_mb_bits [int]       [int];
   int unsigned model_mb_pcm  [int];
+  int unsigned other_mb_bits [int]       [int];
   int unsigned seen_mb_bits  [int]       [int];
   int unsigned next_mb_addr  [int];
   bit          mb_bits_failed[int];
 
-  function automatic void load_mb_bits(int unsigned index);
+  function automatic void load_mb_bits(int unsigned index, bit other = 1'b0);
     int    fd;
     int    address;
     int    bits;
     int    pcm;
     string line;
-    fd = $fopen(job_file(index, "_bits.txt"), "r");
+    fd = $fopen(other ? other_file(index, "_bits.txt") : model_file(index, "_bits.txt"), "r");
     if (fd == 0) begin
       $fatal(1, "no macroblock bits for job %0d", index);
     end
-    model_mb_pcm[index] = 0;
+    if (other) begin
+      other_mb_bits.delete(index);
+    end else begin
+      model_mb_bits.delete(index);
+      model_mb_pcm[index] = 0;
+    end
     while ($fgets(
         line, fd
     ) > 0) begin
       if ($sscanf(line, "%d %d %d", address, bits, pcm) != 3) begin
         $fatal(1, "bad macroblock bits line of job %0d: %s", index, line);
       end
-      model_mb_bits[index][address] = bits;
-      model_mb_pcm[index] += pcm;
+      if (other) begin
+        other_mb_bits[index][address] = bits;
+      end else begin
+        model_mb_bits[index][address] = bits;
+        model_mb_pcm[index] += pcm;
+      end
     end
     $fclose(fd);
-    if (model_mb_bits[index].size() != jobs[index].mbs) begin
+    if ((other ? other_mb_bits[index].size() : model_mb_bits[index].size()) != jobs[index].mbs)
+    begin
       $fatal(1, "job %0d: bits of %0d macroblocks from the model, %0d in the frame", index,
-             model_mb_bits[index].size(), jobs[index].mbs);
+             other ? other_mb_bits[index].size() : model_mb_bits[index].size(), jobs[index].mbs);
     end
   endfunction
 
@@ -667,7 +682,9 @@ module tb_top;
                            next_mb_addr[index]);
           mb_bits_fault(index, text);
         end
-        if (bits != expected) begin
+        if (bits != expected && !(other_mb_bits.exists(
+                index
+            ) && other_mb_bits[index][address] == bits)) begin
           text = $sformatf("macroblock %0d has %0d bits, model %0d", address, bits, expected);
           mb_bits_fault(index, text);
         end
@@ -693,6 +710,14 @@ module tb_top;
     end
     largest = 0;
     foreach (seen_mb_bits[index][address]) begin
+      if (seen_mb_bits[index][address] != model_mb_bits[index][address]) begin
+        mb_bits_fault(index, $sformatf(
+                      "macroblock %0d has %0d bits, model %0d",
+                      address,
+                      seen_mb_bits[index][address],
+                      model_mb_bits[index][address]
+                      ));
+      end
       if (seen_mb_bits[index][address] > largest) begin
         largest = seen_mb_bits[index][address];
       end
@@ -735,9 +760,64 @@ module tb_top;
   function automatic void clear_mb_bits();
     model_mb_bits.delete();
     model_mb_pcm.delete();
+    other_mb_bits.delete();
     seen_mb_bits.delete();
     next_mb_addr.delete();
     mb_bits_failed.delete();
+  endfunction
+
+  // abort causes seen on the bus since the last accepted push, and the idr_pic_id of each
+  // report, decided from the statuses read before it
+  alr_idr_rule idr_rule;
+  bit          abort_since_push;
+
+  always @(posedge clk) begin
+    if (rst_n && ((rvalid && rready && rresp[1]) || (bvalid && bready && bresp[1])
+        || (apb_if.psel && apb_if.penable && apb_if.pready && !apb_if.pslverr && apb_if.pwrite
+        && apb_if.paddr == REG_CTRL && apb_if.pwdata[0]))) begin
+      abort_since_push = 1'b1;
+    end
+  end
+
+  // the fields of the model's run with the other idr_pic_id
+  function automatic void swap_runs(int unsigned index);
+    host_job_t other;
+    other                       = alternates[index];
+    alternates[index].bin_count = jobs[index].bin_count;
+    alternates[index].bytes     = jobs[index].bytes;
+    alternates[index].mb_bits   = jobs[index].mb_bits;
+    alternates[index].status    = jobs[index].status;
+    alternates[index].idr       = jobs[index].idr;
+    alternates[index].variant   = jobs[index].variant;
+    jobs[index].bin_count       = other.bin_count;
+    jobs[index].bytes           = other.bytes;
+    jobs[index].mb_bits         = other.mb_bits;
+    jobs[index].status          = other.status;
+    jobs[index].idr             = other.idr;
+    jobs[index].variant         = other.variant;
+  endfunction
+
+  // the job takes the model's run with the idr_pic_id that the reports decide
+  function automatic void decide_idr(int unsigned index, int unsigned status);
+    int unsigned idr;
+    idr = idr_rule.next(status == FRAME_COMPLETE || status == FRAME_CAP_REACHED,
+                        jobs[index].after_abort);
+    if (alternates.exists(index)) begin
+      if (idr != jobs[index].idr) begin
+        swap_runs(index);
+        load_mb_bits(index);
+      end
+      other_mb_bits.delete(index);
+      $display("%s: %s reports %0d and takes idr_pic_id %0d", case_name, jobs[index].name, status,
+               idr);
+    end else if (idr != jobs[index].idr) begin
+      fail($sformatf(
+           "%s takes idr_pic_id %0d by its reports, the model coded it with %0d only",
+           jobs[index].name,
+           idr,
+           jobs[index].idr
+           ));
+    end
   endfunction
 
   // byte cap lag: in steady state alr_rc never waits for the count of macroblock n - 16
@@ -853,6 +933,11 @@ module tb_top;
     return $sformatf("%s/job_%0d%s", case_dir, index, suffix);
   endfunction
 
+  // the model's output for the idr_pic_id that the job was given
+  function automatic string model_file(int unsigned index, string suffix);
+    return job_file(index, {jobs[index].variant, suffix});
+  endfunction
+
   // the ring reader takes bytes up to the last RING_WRPTR read, and the host passes its
   // pointer back through RING_RDPTR
   task automatic read_ring();
@@ -912,7 +997,7 @@ module tb_top;
     int              status;
     job         = jobs[index];
     frame_bytes = longint'(job.width * job.height * 3 / 2);
-    load_bytes(job_file(index, ".264"), expected);
+    load_bytes(model_file(index, ".264"), expected);
     if (bytes != expected.size()) begin
       fail($sformatf("%s: %0d bytes reported, model wrote %0d", job.name, bytes, expected.size()));
     end
@@ -920,6 +1005,7 @@ module tb_top;
       if (stream[first+i] !== expected[i]) begin
         fail($sformatf(
              "%s: stream byte %0d is %02h, model %02h", job.name, i, stream[first+i], expected[i]));
+        check_other_idr(index, first, bytes);
         break;
       end
     end
@@ -945,7 +1031,7 @@ module tb_top;
     end
     if (job.options[0]) begin
       load_bytes(decoded_path, decoded);
-      load_bytes(job_file(index, ".yuv"), recon);
+      load_bytes(model_file(index, ".yuv"), recon);
       if (decoded.size() != recon.size()) begin
         fail($sformatf(
              "%s: %0d bytes decoded, %0d reconstructed", job.name, decoded.size(), recon.size()));
@@ -963,6 +1049,39 @@ module tb_top;
       fail($sformatf(
            "%s: %0d bytes decoded, expected %0d", job.name, file_size(decoded_path), frame_bytes));
     end
+  endtask
+
+  // the model's output with the other idr_pic_id, for a job coded with both
+  function automatic string other_file(int unsigned index, string suffix);
+    return job_file(index, {alternates[index].variant, suffix});
+  endfunction
+
+  function automatic bit stream_matches(longint unsigned first, longint unsigned bytes,
+                                        const ref logic [7:0] model[$]);
+    if (model.size() < bytes) begin
+      return 1'b0;
+    end
+    for (longint unsigned i = 0; i < bytes; i++) begin
+      if (stream[first+i] !== model[i]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // a frame that equals the model's stream with the other idr_pic_id
+  task automatic check_other_idr(int unsigned index, longint unsigned first,
+                                 longint unsigned bytes);
+    logic [7:0] other[$];
+    if (!alternates.exists(index)) begin
+      return;
+    end
+    load_bytes(other_file(index, ".264"), other);
+    if (other.size() != bytes || !stream_matches(first, bytes, other)) begin
+      return;
+    end
+    $display("%s: %s: the frame is the model's stream with idr_pic_id %0d, expected %0d",
+             case_name, jobs[index].name, alternates[index].idr, jobs[index].idr);
   endtask
 
   function automatic result_t summarize(int unsigned index, frame_stat_t stat);
@@ -1045,6 +1164,7 @@ module tb_top;
       end else begin
         longint unsigned       stop;
         logic            [7:0] expected[$];
+        logic            [7:0] other   [$];
         logic            [7:0] part    [$];
         stop = frame_start + (report.offset + ring_size - frame_start % ring_size) % ring_size;
         if (stream.size() < stop) begin
@@ -1059,8 +1179,12 @@ module tb_top;
             if (to_verify[i].status != FRAME_COMPLETE && to_verify[i].status != FRAME_CAP_REACHED &&
                 to_verify[i].status != FRAME_CANCELLED)
             begin
-              load_bytes(job_file(to_verify[i].job, ".264"), part);
+              load_bytes(model_file(to_verify[i].job, ".264"), part);
               expected = {expected, part};
+              if (alternates.exists(to_verify[i].job)) begin
+                load_bytes(other_file(to_verify[i].job, ".264"), part);
+              end
+              other = {other, part};
             end
           end
           for (longint unsigned i = frame_start; i < stop; i++) begin
@@ -1070,6 +1194,11 @@ module tb_top;
                    jobs[report.job].name,
                    i - frame_start
                    ));
+              if (stream_matches(frame_start, stop - frame_start, other)) begin
+                $display(
+                    "%s: %s: the partly written bytes are the model's with the other idr_pic_id",
+                    case_name, jobs[report.job].name);
+              end
               break;
             end
           end
@@ -1161,6 +1290,7 @@ module tb_top;
       report.offset = offset;
       report.bytes  = bytes;
       report.stat   = u_meter.take(info[5:4]);
+      decide_idr(entry.job, report.status);
       check_status(entry, report.status);
       u_meter.release_slot(info[5:4]);
       reg_write(REG_REPORT_POP, 32'h0);
@@ -1312,8 +1442,10 @@ module tb_top;
       return;
     end
     queued.push_back('{job: pending[0], slot: next_slot});
-    slot_job[next_slot] = pending[0];
-    next_slot           = (next_slot + 1) % JOB_SLOTS;
+    slot_job[next_slot]          = pending[0];
+    jobs[pending[0]].after_abort = abort_since_push;
+    abort_since_push             = 1'b0;
+    next_slot                    = (next_slot + 1) % JOB_SLOTS;
     void'(pending.pop_front());
     last_progress = cycle;
   endtask
@@ -1462,6 +1594,8 @@ module tb_top;
     end
     shadow[6]     = QP_RESET;
     last_progress = cycle;
+    idr_rule.restart();
+    abort_since_push = 1'b0;
   endtask
 
   task automatic program_ring(addr_t base, longint unsigned size);
@@ -2422,7 +2556,7 @@ module tb_top;
     int        flags;
     count = $sscanf(
         line,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
         keyword,
         job.index,
         accept,
@@ -2446,9 +2580,10 @@ module tb_top;
         flags,
         job.mb_bits,
         job.status,
+        job.idr,
         job.name
     );
-    if (count != 24) begin
+    if (count != 25) begin
       $fatal(1, "bad job line: %s", line);
     end
     job.accept      = accept != 0;
@@ -2518,6 +2653,25 @@ module tb_top;
         u_ring.stall_run      = values[11];
       end
       "job":   load_job(line);
+      "alternate": begin
+        host_job_t job;
+        void'($sscanf(line, "%s %d", keyword, first));
+        job = jobs[first];
+        void'($sscanf(
+            line,
+            "%s %d %d %d %d %d",
+            keyword,
+            first,
+            job.bin_count,
+            job.bytes,
+            job.mb_bits,
+            job.status
+        ));
+        job.idr           = 1 - job.idr;
+        job.variant       = "_alt";
+        alternates[first] = job;
+        load_mb_bits(int'(first), 1'b1);
+      end
       "drain": drain();
       "hold": begin
         void'($sscanf(line, "%s %d", keyword, first));
@@ -2624,6 +2778,7 @@ module tb_top;
       $fatal(1, "no command list in %s", case_dir);
     end
     jobs.delete();
+    alternates.delete();
     pending.delete();
     case_results.delete();
     clear_mb_bits();
@@ -2968,6 +3123,7 @@ module tb_top;
       end
     end
 
+    idr_rule     = new();
     apb          = new(apb_if);
     apb.idle_min = 0;
     apb.idle_max = 2;

@@ -49,6 +49,9 @@ package tb_top_pkg;
     bit              alternating;
     longint unsigned mb_bits;
     int unsigned     status;
+    int unsigned     idr;
+    string           variant;
+    bit              after_abort;
     string           name;
   } host_job_t;
 
