@@ -6,6 +6,8 @@ import re
 import subprocess
 import sys
 
+import numpy as np
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
@@ -21,13 +23,13 @@ TIMEOUT = 600
 
 JOB_KEYS = {"name", "content", "frame", "size", "qp", "slice", "luma_stride", "chroma_stride",
             "luma_addr", "chroma_addr", "chroma_offset", "deblock", "expect", "require",
-            "byte_cap", "rc", "qp_min", "qp_max", "target", "aq", "full_push"}
+            "byte_cap", "rc", "qp_min", "qp_max", "target", "aq", "full_push", "pixels"}
 BUS_KNOBS = (("ar_stall", "20"), ("r_stall", "10"), ("aw_stall", "20"), ("w_stall", "20"),
              ("b_stall", "20"))
 HOST_KNOBS = (("host_pause", "30"), ("host_rate", "16"), ("stall_run", "1"))
 AXI_RESP = {"okay": 0, "exokay": 1, "slverr": 2, "decerr": 3}
-SWITCHES = {"clk_force": "value", "first_access": "exact"}
-CHECKS = ("ports",)
+SWITCHES = {"clk_force": "value", "first_access": "exact", "arready": "value"}
+CHECKS = ("ports", "reset_transfer", "abort_errors")
 SYNCS = ("drain", "clear_errors", "ring")
 JOB_SLOTS = 4
 EVENT_MODES = {"abort": ("at", "read", "full", "mb"), "reset": ("at", "read", "write", "mb")}
@@ -521,6 +523,68 @@ def job_registers(job):
     return qp, qp_reg, offset, options
 
 
+def read_pixels(name, width, height):
+    """NV12 bytes from a pixel file: lines of a plane ("y" or "uv"), a line or range of lines
+    and the hex bytes of each of those lines."""
+    path = os.path.join(CASES, "pixels", f"{name}.txt")
+    if not os.path.exists(path):
+        raise CaseError(f"no pixel file {path}")
+    planes = {"y": [None] * height, "uv": [None] * (height // 2)}
+    for line_number, line in enumerate(open(path), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{path}:{line_number}"
+        if words[0] not in planes or len(words) != 2 + width:
+            raise CaseError(f"{where}: expected a plane, lines and {width} bytes")
+        first, _, last = words[1].partition("-")
+        lines = range(int(first), int(last or first) + 1)
+        values = bytes(int(word, 16) for word in words[2:])
+        for y in lines:
+            if y >= len(planes[words[0]]) or planes[words[0]][y] is not None:
+                raise CaseError(f"{where}: line {y} outside the plane or given twice")
+            planes[words[0]][y] = values
+    for plane, rows in planes.items():
+        if None in rows:
+            raise CaseError(f"{path}: line {rows.index(None)} of plane {plane} missing")
+    return b"".join(planes["y"]) + b"".join(planes["uv"])
+
+
+def line_runs(rng, width, height):
+    """Lines of random values, each repeated over a run of random length, in luma and in
+    interleaved chroma."""
+    planes = []
+    for lines in (height, height // 2):
+        plane = np.empty((lines, width), dtype=np.uint8)
+        y = 0
+        while y < lines:
+            run = int(rng.integers(1, max(2, lines // 3)))
+            plane[y:y + run] = rng.integers(0, 256, size=width)
+            y += run
+        planes.append(plane)
+    return planes[0].tobytes() + planes[1].tobytes()
+
+
+def random_narrow(fields):
+    """Job lines one macroblock wide under target-bits rate control, drawn from a seed."""
+    rng = np.random.default_rng(number(fields["seed"]))
+    jobs = []
+    for index in range(number(fields["count"])):
+        width = 2 * int(rng.integers(1, 9))
+        height = 2 * int(rng.integers(8, 97))
+        qp_min = int(rng.integers(0, 40))
+        qp_max = int(rng.integers(qp_min, 52))
+        mbs = (height + 15) // 16
+        job = {"name": f"random{fields['seed']}_{index}", "size": f"{width}x{height}",
+               "qp": str(int(rng.integers(0, 52))), "qp_min": str(qp_min),
+               "qp_max": str(qp_max), "rc": "1", "target": str(mbs * int(rng.integers(8, 400))),
+               "aq": str(int(rng.integers(0, 8))), "deblock": str(int(rng.integers(0, 2)))}
+        if rng.integers(0, 4) == 0:
+            job["slice"] = str(int(rng.integers(1, mbs + 1)))
+        jobs.append((job, line_runs(rng, width, height)))
+    return jobs
+
+
 def run_model(model, name, job, base, idr, level, cap):
     """The model on one job with one idr_pic_id, and its results."""
     width, height = (int(v) for v in job["size"].split("x"))
@@ -592,7 +656,14 @@ def prepare_case(name, out, model):
             print(f"{name} job {index} {job['name']}: {note} as well")
         unsettled.clear()
 
+    statements = []
     for keyword, fields in read_case(name):
+        if keyword == "random_narrow":
+            statements += [("job", job, pixels) for job, pixels in random_narrow(fields)]
+        else:
+            statements.append((keyword, fields, None))
+
+    for keyword, fields, pixels in statements:
         if keyword == "ring":
             ring_offset, ring_size = 0, number(fields.get("size", hex(RING_SIZE)))
             commands.append(f"ring {number(fields.get('base', hex(RING_BASE)))} {ring_size}")
@@ -628,12 +699,15 @@ def prepare_case(name, out, model):
 
             if accept:
                 frame_bytes = width * height * 3 // 2
-                content, _, frame = job["content"].partition(":")
-                frame = int(frame or job.get("frame", "0"))
-                source = gen_content.generate(content_dir, content, width, height, frame + 1)
-                with open(source, "rb") as handle:
-                    handle.seek(frame * frame_bytes)
-                    pixels = handle.read(frame_bytes)
+                if pixels is None and "pixels" in job:
+                    pixels = read_pixels(job["pixels"], width, height)
+                if pixels is None:
+                    content, _, frame = job["content"].partition(":")
+                    frame = int(frame or job.get("frame", "0"))
+                    source = gen_content.generate(content_dir, content, width, height, frame + 1)
+                    with open(source, "rb") as handle:
+                        handle.seek(frame * frame_bytes)
+                        pixels = handle.read(frame_bytes)
                 base = os.path.join(case_dir, f"job_{index}")
                 with open(base + ".nv12", "wb") as handle:
                     handle.write(pixels)

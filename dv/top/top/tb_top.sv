@@ -88,7 +88,7 @@ module tb_top;
   longint unsigned                   cycle;
   longint unsigned                   max_cycles;
   int unsigned                       failures;
-  bit                                collisions_running = 1'b0;
+  bit                                unmodelled_jobs = 1'b0;
 
   host_job_t                         jobs                      [          $];
   host_job_t                         alternates                [int];
@@ -225,30 +225,35 @@ module tb_top;
   assign models_rst_n = rst_n || models_hold;
 
   // channel gates between the memories and the block
+  logic source_arvalid;
+  logic source_arready;
   logic source_rvalid;
   logic source_rready;
   logic ring_awvalid;
   logic ring_awready;
   logic ring_bvalid;
   logic ring_bready;
+  bit   read_address_open = 1'b1;
   bit   read_open = 1'b1;
   bit   address_open;
   bit   response_open;
   bit   response_trial_open = 1'b1;
   bit   response_hold_open = 1'b1;
-  assign rvalid        = source_rvalid && read_open;
-  assign source_rready = rready && read_open;
-  assign ring_awvalid  = awvalid && address_open;
-  assign awready       = ring_awready && address_open;
-  assign response_open = response_trial_open && response_hold_open;
-  assign bvalid        = ring_bvalid && response_open;
-  assign ring_bready   = bready && response_open;
+  assign source_arvalid = arvalid && read_address_open;
+  assign arready        = source_arready && read_address_open;
+  assign rvalid         = source_rvalid && read_open;
+  assign source_rready  = rready && read_open;
+  assign ring_awvalid   = awvalid && address_open;
+  assign awready        = ring_awready && address_open;
+  assign response_open  = response_trial_open && response_hold_open;
+  assign bvalid         = ring_bvalid && response_open;
+  assign ring_bready    = bready && response_open;
 
   alr_axi_rd_mem u_source (
       .i_clk    (clk),
       .i_rst_n  (models_rst_n),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
+      .i_arvalid(source_arvalid),
+      .o_arready(source_arready),
       .i_arid   (arid),
       .i_araddr (araddr),
       .i_arlen  (arlen),
@@ -658,7 +663,7 @@ module tb_top;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.mb_bits_valid && !collisions_running) begin
+    if (rst_n && u_dut.mb_bits_valid && !unmodelled_jobs) begin
       int unsigned index;
       int unsigned address;
       int unsigned bits;
@@ -1592,7 +1597,8 @@ module tb_top;
     for (int r = 0; r < SHADOW_REGS; r++) begin
       shadow[r] = '0;
     end
-    shadow[6]     = QP_RESET;
+    shadow[6] = QP_RESET;
+    read_address_open <= 1'b1;
     last_progress = cycle;
     idr_rule.restart();
     abort_since_push = 1'b0;
@@ -1637,6 +1643,8 @@ module tb_top;
     after_reset();
     quiet_check("the reset");
   endtask
+
+  localparam int unsigned ADDRESS_RELEASE = 64;
 
   // the jobs listed before the abort are pushed before its condition is tested
   task automatic do_abort(int unsigned mode, longint unsigned arg);
@@ -1695,6 +1703,13 @@ module tb_top;
         case_name, cycle, u_source.outstanding(), write_outstanding,
         u_meter.info_count - loop_base, u_dut.unit_busy[UNIT_FD]);
     reg_write(REG_CTRL, 32'h1);
+
+    // a read address held back by the bus must still be taken for the abort to end
+    if (!read_address_open) begin
+      wait_cycles(ADDRESS_RELEASE);
+      read_address_open <= 1'b1;
+      @(posedge clk);
+    end
     while (aborting && !reset_hit) begin
       service();
     end
@@ -2489,7 +2504,7 @@ module tb_top;
     int          delay;
     logic [31:0] unused;
     case_name             = "collisions";
-    collisions_running    = 1'b1;
+    unmodelled_jobs       = 1'b1;
     apb.idle_min          = 0;
     apb.idle_max          = 0;
     u_source.latency_min  = 16;
@@ -2541,9 +2556,355 @@ module tb_top;
         end
       end
     end
-    apb.idle_max       = 2;
-    collisions_running = 1'b0;
+    apb.idle_max    = 2;
+    unmodelled_jobs = 1'b0;
     set_bus_defaults();
+  endtask
+
+  // register transfers that a reset leaves on the bus, whose requester holds the access phase
+  // until o_pready as AMBA APB requires
+  localparam int unsigned CROSS_LIMIT = 16;
+  localparam int unsigned CROSS_RESET_CYCLES = 3;
+  localparam int unsigned OTHER_ACCESS_CYCLES = 3;
+
+  function automatic string port_name(bit write);
+    if (write) begin
+      return "write";
+    end
+    return "read";
+  endfunction
+
+  function automatic bit in_reset(int k, int reset_first);
+    return k >= reset_first && k < reset_first + int'(CROSS_RESET_CYCLES);
+  endfunction
+
+  // Cycles are counted from the first of the task. The reset is low from cycle reset_first for
+  // three cycles, and the access phase follows the setup phase in cycle setup. A transfer whose
+  // setup phase the block saw completes after waits wait states with expected as read data.
+  task automatic cross_reset(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [31:0] wdata, input int setup, input int reset_first,
+                             input int waits, input logic [31:0] expected);
+    int           access;
+    int           ready;
+    bit           seen;
+    logic  [31:0] data;
+    logic         error;
+    string        what;
+
+    // first access cycle after the reset, unless the reset ends before the setup phase
+    seen   = reset_first + int'(CROSS_RESET_CYCLES) <= setup;
+    access = setup + 1;
+    if (access < reset_first + int'(CROSS_RESET_CYCLES)) access = reset_first + CROSS_RESET_CYCLES;
+    what = $sformatf(
+        "%s of 0x%03h set up in cycle %0d, reset in cycles %0d to %0d",
+        port_name(
+            write
+        ),
+        addr,
+        setup,
+        reset_first,
+        reset_first + CROSS_RESET_CYCLES - 1
+    );
+
+    ready = -1;
+    data = '0;
+    error = 1'b0;
+    @(negedge clk);
+    models_hold   = 1'b1;
+    reset_request = in_reset(0, reset_first);
+    for (int k = 0; k <= access + int'(CROSS_LIMIT) && ready < 0; k++) begin
+      @(posedge clk);
+      apb_if.psel    <= k >= setup;
+      apb_if.penable <= k > setup;
+      apb_if.pwrite  <= write;
+      apb_if.paddr   <= addr;
+      apb_if.pwdata  <= wdata;
+      apb_if.pstrb   <= write ? 4'hf : 4'h0;
+      apb_if.pprot   <= '0;
+      @(negedge clk);
+      if (k > setup && apb_if.pready) begin
+        ready = k;
+        data  = apb_if.prdata;
+        error = apb_if.pslverr;
+      end
+      reset_request = in_reset(k + 1, reset_first);
+    end
+    @(posedge clk);
+    apb.release_bus();
+    models_hold = 1'b0;
+
+    if (ready < 0) begin
+      fail($sformatf("%s: no o_pready in %0d cycles from cycle %0d", what, CROSS_LIMIT, access));
+    end else if (seen && (ready != access + waits || error || data != expected)) begin
+      fail($sformatf(
+           "%s: o_pready in cycle %0d with PSLVERR %0d and data %08h, expected cycle %0d, 0, %08h",
+           what,
+           ready,
+           error,
+           data,
+           access + waits,
+           expected
+           ));
+    end else if (!seen && (ready != access + 1 || !error || data != '0)) begin
+      fail($sformatf(
+           "%s: o_pready in cycle %0d with PSLVERR %0d and data %08h, expected refused in cycle %0d",
+           what,
+           ready,
+           error,
+           data,
+           access + 1
+           ));
+    end else begin
+      $display("%s: %s, o_pready in cycle %0d with PSLVERR %0d", case_name, what, ready, error);
+    end
+  endtask
+
+  // registers as reset, and a read and a write that work as usual
+  task automatic after_cross(input logic [31:0] enable);
+    port_check(1'b0, REG_ERROR, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, enable);
+    port_check(1'b0, REG_ID, '0, 4'h0, 1'b0, ID_VALUE);
+    port_check(1'b1, REG_IRQ_ENABLE, IRQ_ERROR | IRQ_ABORT_DONE, 4'hf, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, IRQ_ERROR | IRQ_ABORT_DONE);
+    port_check(1'b1, REG_IRQ_ENABLE, '0, 4'hf, 1'b0, '0);
+  endtask
+
+  // the access phase of a write to another completer, with this block's address on the bus
+  task automatic other_access(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata);
+    for (int k = 0; k <= int'(OTHER_ACCESS_CYCLES); k++) begin
+      apb_if.psel    <= 1'b0;
+      apb_if.penable <= k != 0;
+      apb_if.pwrite  <= 1'b1;
+      apb_if.paddr   <= addr;
+      apb_if.pwdata  <= wdata;
+      apb_if.pstrb   <= 4'hf;
+      @(negedge clk);
+      if (apb_if.pready || apb_if.pslverr) begin
+        fail($sformatf("o_pready or o_pslverr with PSEL low and PENABLE %0d", k != 0));
+      end
+      @(posedge clk);
+    end
+    apb.release_bus();
+  endtask
+
+  task automatic check_reset_transfers();
+    apb.idle_max = 0;
+
+    // setup before the reset, access phase through it and held after it
+    cross_reset(1'b0, REG_ID, '0, 0, 1, 0, '0);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 0, 1, 0, '0);
+    after_cross('0);
+
+    // reset in the wait states of a push, whose refusal must set no ERROR bit
+    cross_reset(1'b1, REG_JOB_PUSH, '0, 0, 3, PUSH_WAIT_STATES, '0);
+    after_cross('0);
+
+    // setup phase in the last cycle of the reset
+    cross_reset(1'b0, REG_ID, '0, 2, 0, 0, '0);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 2, 0, 0, '0);
+    after_cross('0);
+
+    // setup phase in the first cycle out of reset
+    cross_reset(1'b0, REG_ID, '0, 3, 0, 0, ID_VALUE);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 3, 0, 0, '0);
+    after_cross(IRQ_FRAME_DONE | IRQ_ERROR);
+
+    // another completer's transfer changes nothing here
+    other_access(REG_IRQ_ENABLE, IRQ_FRAME_DONE);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, '0);
+    other_access(REG_CTRL, 32'h1);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_STATUS, '0, 4'h0, 1'b0, '0);
+
+    // host state as after any reset
+    apb.idle_max  = 2;
+    models_hold   = 1'b1;
+    reset_request = 1'b1;
+    reset_hit     = 1'b1;
+    after_reset();
+    models_hold = 1'b0;
+  endtask
+
+  // bus error responses that meet an abort, by the host or by the first error of the frame
+  localparam logic [31:0] ERROR_LUMA = 32'h3400_0000;
+  localparam logic [31:0] ERROR_CHROMA = 32'h3480_0000;
+  localparam int unsigned ERROR_WIDTH = 64;
+  localparam int unsigned ERROR_HEIGHT = 32;
+  localparam int unsigned ERROR_SETTLE = 500;
+  localparam int unsigned ERROR_LIMIT = 50_000;
+  localparam int unsigned ERROR_BURSTS = 1000;
+  localparam logic [31:0] ERROR_QP = 32'h0033_000C;
+
+  task automatic error_job();
+    port_check(1'b1, REG_LUMA_ADDR, ERROR_LUMA, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_ADDR, ERROR_CHROMA, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_LUMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SIZE, (ERROR_HEIGHT << 16) | ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SLICE_MBS, 32'd8, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_QP, ERROR_QP, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_TARGET_BITS, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_BYTE_CAP, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_OPTIONS, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_JOB_PUSH, '0, 4'hf, 1'b0, '0);
+  endtask
+
+  function automatic longint unsigned bursts_held(bit write);
+    return write ? write_outstanding : longint'(u_source.outstanding());
+  endfunction
+
+  function automatic longint unsigned responses_taken(bit write);
+    return write ? responded_count : u_source.beats_returned;
+  endfunction
+
+  // bursts on one port once their count has not changed for ERROR_SETTLE cycles
+  task automatic settle_held(input bit write, output longint unsigned held);
+    longint unsigned since;
+    longint unsigned start;
+    held  = 0;
+    since = cycle;
+    start = cycle;
+    while ((held == 0 || cycle - since < ERROR_SETTLE) && cycle - start < ERROR_LIMIT) begin
+      @(posedge clk);
+      if (bursts_held(write) != held) begin
+        held  = bursts_held(write);
+        since = cycle;
+      end
+    end
+  endtask
+
+  // the gate opens in a cycle in which a response waits behind it, and closes at the next edge
+  task automatic release_one(input bit write);
+    longint unsigned taken;
+    longint unsigned start;
+    taken = responses_taken(write);
+    start = cycle;
+    while (responses_taken(
+        write
+    ) == taken && cycle - start < ERROR_LIMIT) begin
+      @(negedge clk);
+      if (responses_taken(write) == taken && (write ? ring_bvalid : source_rvalid)) begin
+        if (write) response_trial_open = 1'b1;
+        else read_open = 1'b1;
+        @(posedge clk);
+        if (write) response_trial_open <= 1'b0;
+        else read_open <= 1'b0;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic error_trial(input bit write, input bit host_abort);
+    logic            [31:0] error_bit;
+    logic            [31:0] status;
+    logic            [31:0] wrptr;
+    logic            [31:0] data;
+    longint unsigned        held;
+    string                  what;
+    error_bit = write ? ERROR_WRITE_BUS : ERROR_READ_BUS;
+    status    = host_abort ? FRAME_ABORTED : write ? FRAME_WRITE_ERROR : FRAME_READ_ERROR;
+    what      = $sformatf("%s error responses", port_name(write));
+    if (host_abort) begin
+      what = {what, " during an abort by CTRL"};
+    end else begin
+      what = {what, " after the first of a frame"};
+    end
+
+    // every response of the job is an error and waits at the closed gate
+    port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+    if (write) begin
+      response_trial_open <= 1'b0;
+      u_ring.error_resp = AXI_RESP_SLVERR;
+      u_ring.inject_error(1, ERROR_BURSTS);
+    end else begin
+      read_open <= 1'b0;
+      u_source.set_error_range(ERROR_LUMA, ERROR_CHROMA + ERROR_WIDTH * ERROR_HEIGHT / 2,
+                               AXI_RESP_SLVERR);
+    end
+    error_job();
+    settle_held(write, held);
+    $display("%s: %s, %0d bursts held", case_name, what, held);
+    if (held < 2) begin
+      fail($sformatf("%s: %0d bursts held, at least 2 needed", what, held));
+    end
+
+    // the abort, which must wait for the held responses
+    if (host_abort) begin
+      port_check(1'b1, REG_CTRL, 32'h1, 4'hf, 1'b0, '0);
+    end else begin
+      release_one(write);
+    end
+    repeat (ERROR_SETTLE) @(posedge clk);
+    port_read(REG_STATUS, data);
+    if (!data[STATUS_ABORTING_BIT]) begin
+      fail($sformatf(
+           "%s: STATUS %04h with %0d bursts held, expected ABORTING",
+           what,
+           data[15:0],
+           bursts_held(
+               write
+           )
+           ));
+    end
+
+    // the record of the first error cleared
+    if (!host_abort) begin
+      port_check(1'b0, REG_ERROR, '0, 4'h0, 1'b0, error_bit);
+      port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+      port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+    end
+
+    // the other responses arrive during the abort
+    if (write) response_trial_open <= 1'b1;
+    else read_open <= 1'b1;
+    poll_register(REG_IRQ_STATUS, IRQ_ABORT_DONE, "end of the abort", data);
+    port_read(REG_ERROR, data);
+    if (data != error_bit) begin
+      fail($sformatf("%s: ERROR %02h after the abort, expected %02h", what, data, error_bit));
+    end
+    port_read(REG_IRQ_STATUS, data);
+    if (data != (IRQ_FRAME_DONE | IRQ_ERROR | IRQ_ABORT_DONE)) begin
+      fail($sformatf("%s: IRQ_STATUS %0h after the abort, expected 7", what, data));
+    end
+    port_read(REG_REPORT_INFO, data);
+    if (data[0] != 1'b1 || data[10:8] != status[2:0]) begin
+      fail($sformatf("%s: REPORT_INFO %04h, expected status %0d", what, data[15:0], status));
+    end
+    port_read(REG_RING_WRPTR, wrptr);
+    port_check(1'b0, REG_REPORT_OFFSET, '0, 4'h0, 1'b0, wrptr);
+    port_check(1'b0, REG_REPORT_BYTES, '0, 4'h0, 1'b0, '0);
+    port_check(1'b1, REG_REPORT_POP, '0, 4'hf, 1'b0, '0);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+
+    u_source.clear_error_range();
+    u_ring.inject_error(0, 0);
+    port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+  endtask
+
+  task automatic check_abort_errors();
+    unmodelled_jobs = 1'b1;
+    apb.idle_max    = 0;
+    u_source.load_nv12_pattern(11, ERROR_WIDTH, ERROR_HEIGHT, ERROR_LUMA, ERROR_WIDTH, ERROR_CHROMA,
+                               ERROR_WIDTH);
+    error_trial(1'b0, 1'b1);
+    error_trial(1'b1, 1'b1);
+    error_trial(1'b0, 1'b0);
+    error_trial(1'b1, 1'b0);
+    unmodelled_jobs = 1'b0;
+
+    apb.idle_max    = 2;
+    models_hold     = 1'b1;
+    reset_request   = 1'b1;
+    reset_hit       = 1'b1;
+    after_reset();
+    models_hold = 1'b0;
   endtask
 
   // command list written by the prepare step
@@ -2731,6 +3092,20 @@ module tb_top;
         void'($sscanf(line, "%s %d", keyword, first));
         first_access_exact = first != 0;
       end
+
+      // the gate closes in a cycle without ARVALID, so that no address is withdrawn
+      "arready": begin
+        void'($sscanf(line, "%s %d", keyword, first));
+        if (first == 0) begin
+          do @(negedge clk); while (arvalid);
+          read_address_open = 1'b0;
+          @(posedge clk);
+        end else begin
+          read_address_open <= 1'b1;
+        end
+      end
+      "reset_transfer": check_reset_transfers();
+      "abort_errors": check_abort_errors();
       "clear_errors": begin
         drain();
         quiet_check("the bus error");
