@@ -2326,8 +2326,9 @@ module tb_top;
     port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
     if (source == SOURCE_READ_ERROR) begin
       read_open <= 1'b0;
-      u_source.set_error_range(TRIAL_LUMA, TRIAL_CHROMA + TRIAL_SIDE * TRIAL_SIDE / 2,
-                               AXI_RESP_SLVERR);
+
+      // the first beat alone, because every later error response would set ERROR again
+      u_source.set_error_range(TRIAL_LUMA, TRIAL_LUMA + RD_DATA_W / 8, AXI_RESP_SLVERR);
     end else begin
       response_trial_open <= 1'b0;
       if (source == SOURCE_WRITE_ERROR) begin
