@@ -17,7 +17,8 @@ It contains these components:
 Component                Source                       Role
 ======================== ============================ =====================================================
 Design                   ``rtl/top/alr_top.sv``       With MAX_WIDTH and READ_OUTSTANDING of the variant
-APB task layer           ``dv/tb/alr_apb_driver.sv``  Register transfers with 0 to 2 idle cycles between them
+APB task layer           ``dv/tb/alr_apb_driver.sv``  Register transfers with 0 to 2 idle cycles between them,
+                                                      in which transfers to other completers are driven
 AXI read memory          ``dv/tb/alr_axi_rd_mem.sv``  Source frames at the job's addresses and strides,
                                                       a read latency range (1 to 300 cycles by default),
                                                       random AR and R stalls of 1 cycle or of up to a set
@@ -56,13 +57,20 @@ repeats these steps until the case is done:
 The ring reader takes between 1 and 16 bytes in 70% of the cycles by default, so the ring
 also fills when a frame is larger than the ring.
 
+The APB bus is shared with other completers. Between the block's own transfers the task layer
+drives transfers to them, each a setup phase followed by access phases in which PENABLE is high
+with PSEL low and PADDR, PWRITE, PWDATA and PSTRB carry random values. With two idle cycles
+between the block's transfers, the second is such an access phase with a probability of 50%
+(``+other_penable=P`` sets P).
+
 Checks
 ~~~~~~
 
 =================== ============================================================================
 Check               Rule
 =================== ============================================================================
-Stream              The bytes of a complete frame equal the model's stream for that job.
+Stream              The bytes of a complete frame equal the model's stream for that job and its
+                    ``idr_pic_id`` (see `Case files`_).
 Decoding            ``ffmpeg -v error -i f.264 -f rawvideo -pix_fmt yuv420p out.yuv`` exits with
                     0 and prints nothing. With deblocking disabled ``out.yuv`` equals the
                     model's reconstruction byte for byte, otherwise it holds W x H x 3 / 2 bytes.
@@ -150,6 +158,53 @@ nonzero outside a completing read, ``o_pslverr`` is high without ``o_pready``, a
 AXI output is active in reset (``o_irq`` only from the second cycle of the reset), or ARID,
 ARCACHE or ARPROT differ from their constants. The check fails on any such cycle.
 
+Transfers across a reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``reset_transfer`` statement resets the block alone, with the memory models kept out of
+the reset, while a register transfer is on the bus. The requester of an APB transfer can leave
+its access phase only through PREADY, so it keeps PSEL, PENABLE and the transfer on the bus
+through the reset. Cycles are counted from the first cycle of each transfer, and the reset is
+low for three cycles.
+
+======================================== ===================== ===============================
+Transfer                                 Reset                 Expected response
+======================================== ===================== ===============================
+Read of ID, setup in cycle 0             Cycles 1 to 3         Refused in cycle 5
+Write of IRQ_ENABLE, setup in cycle 0    Cycles 1 to 3         Refused in cycle 5
+Push, setup in cycle 0                   Cycles 3 to 5         Refused in cycle 7
+Read of ID, setup in cycle 2             Cycles 0 to 2         Refused in cycle 4
+Write of IRQ_ENABLE, setup in cycle 2    Cycles 0 to 2         Refused in cycle 4
+Read of ID, setup in cycle 3             Cycles 0 to 2         ID in cycle 4
+Write of IRQ_ENABLE, setup in cycle 3    Cycles 0 to 2         Accepted in cycle 4
+======================================== ===================== ===============================
+
+A refused transfer has ``o_pready`` and ``o_pslverr`` high together one cycle after the first
+access cycle out of reset, and read data 0. After each transfer ERROR, IRQ_STATUS and STATUS
+read 0, IRQ_ENABLE holds only what the accepted write wrote, and a read of ID and a write and
+read-back of IRQ_ENABLE complete with zero wait states. Two access phases of writes to another
+completer, with PENABLE high for three cycles, PSEL low and the addresses of IRQ_ENABLE and
+CTRL, must get no ``o_pready`` or ``o_pslverr`` and change neither register.
+
+Error responses in an abort
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``abort_errors`` statement runs four trials on a 64x32 job, for the read and the write
+port and for each way in which an abort starts. In each, every response of that port for the
+job is SLVERR, and the testbench holds the responses back until the number of bursts in flight
+has not changed for 500 cycles. At least two bursts must be held. The default build holds 8
+read bursts and the 1920 build 2, and both hold 3 write bursts. ERROR and IRQ_STATUS are
+cleared, and the abort is started in one of two ways:
+
+* by a CTRL.ABORT write,
+* by letting one response through, after which ERROR must show the bit of the port, and ERROR
+  and IRQ_STATUS are cleared again.
+
+500 cycles later STATUS must still show ABORTING. The other responses are then let through,
+all during the abort. After ABORT_DONE, ERROR must hold exactly the bit of the port,
+IRQ_STATUS must read 7, and the report must show FRAME_ABORTED after the CTRL write, or
+FRAME_READ_ERROR or FRAME_WRITE_ERROR after an error, with 0 bytes at RING_WRPTR.
+
 Case files
 ----------
 
@@ -179,6 +234,17 @@ Statement                         Effect
                                   EXOKAY response is expected to pass as OKAY.
 ``write_error``                   SLVERR on the next write burst, or the response of ``resp=``
 ``ports``                         The register port check (see `Register port check`_)
+``reset_transfer``                The check of transfers across a reset (see `Transfers across
+                                  a reset`_)
+``abort_errors``                  The check of error responses in an abort (see `Error
+                                  responses in an abort`_)
+``arready value=0``               Hold ARREADY low from the next cycle without ARVALID, so that
+                                  no read burst is issued, until ``arready value=1`` or until
+                                  64 cycles after the CTRL write of the next abort
+``random_narrow count=N seed=S``  N jobs one macroblock wide under target-bits rate control
+                                  with random widths, heights, QP fields, targets, adaptive
+                                  quantization strengths, deblocking and slice sizes, whose
+                                  lines repeat for random runs, all drawn from seed S
 ``clk_force value=V``             Write CLK_FORCE
 ``first_access exact=1``          After every later reset, set up the first read in the first
                                   cycle in which ``i_rst_n`` is high
@@ -200,6 +266,10 @@ Job field           Default        Meaning
 =================== ============== ==============================================================
 ``name``            ``jobN``       Name in messages and tables
 ``content``                        Content of ``gen_content.py``, with ``:F`` for frame F
+``pixels``                         Pixel file in ``dv/tests/cases/top/pixels/`` used instead of
+                                   the content. Each line gives a plane (``y`` or ``uv``), a line
+                                   or range of lines (``1-6``) and the bytes of each of those
+                                   lines in hex.
 ``size``                           Width and height in pixels
 ``qp``              26             QP field
 ``slice``           ``frame``      Macroblocks per slice
@@ -224,10 +294,10 @@ Job field           Default        Meaning
 
 ``dv/scripts/top_prepare.py`` turns a case into a command list in the test's build folder. For
 every accepted job it generates the content, cuts out the frame, and runs the model with the
-job's parameters, LEVEL_IDC and ``idr_pic_id`` (0 for the first job accepted after a reset,
-then alternating). The model reads NV12 with a stride equal to the width, and the testbench
-places the frame into the read memory with the job's strides. A requirement that the trace does
-not show fails the prepare step, so a case cannot silently lose what it was written for:
+job's parameters, LEVEL_IDC and ``idr_pic_id``. The model reads NV12 with a stride equal to the
+width, and the testbench places the frame into the read memory with the job's strides. A
+requirement that the trace does not show fails the prepare step, so a case cannot silently lose
+what it was written for:
 
 ======================== ===========================================================================
 Requirement              The model's trace must show
@@ -280,46 +350,75 @@ it was decided with. The bits and the conversion of every macroblock are written
 macroblock trace and no conversions, and a case that requires a conversion count then fails
 in the prepare step.
 
+Which frames are written whole before an abort is known only in the simulation, so the prepare
+step codes every job whose ``idr_pic_id`` an abort can decide (see Interface, Jobs) with both
+values. These are the jobs listed after the first abort, read error or write error since the
+last reset, and of the jobs listed before one of them since the host last drained the queue,
+those beyond the first four before an abort, those after the job that a read error hits and
+all but the first before a write error. The testbench takes the value from the report statuses
+read in push order:
+
+* The first job after a reset takes 0.
+* A job after one whose frame was written whole (FRAME_COMPLETE or FRAME_CAP_REACHED) takes the
+  other value than that job.
+* A job written whole after one that an abort ended was pushed after that abort, and takes the
+  other value than the last frame written whole, or 0 when there was none since the reset.
+* When a job and the one before it both end in an abort, the job takes the value after an
+  abort if a CTRL.ABORT write or an error response was seen on the bus between the two pushes,
+  and the other value than the job before it otherwise.
+
+Until the report decides, the bits of a macroblock pass the macroblock bits check when they
+equal those of either model run, and the bits of a complete frame are compared again with the
+run that the report chose.
+
 Variants and cases
 ------------------
 
-====================== ========= ================ ===================================================
-Variant                MAX_WIDTH READ_OUTSTANDING Cases
-====================== ========= ================ ===================================================
-``top.basic``          7680      8                single, queue, content, wide
-``top.narrow``         1920      2                crop, slices, narrow, hd, width_limit
-``top.errors``         7680      4                ring_full, reset, bus_errors, decision, ports
-``top.loop``           7680      8                ranks, mixed
-``top.entropy``        7680      8                entropy
-``top.slow``           7680      8                slow
-``top.rate``           7680      8                rate
-``top.perf``           7680      8                throughput
-``top.targets``        7680      8                throughput, with the targets enforced
-``top.coder``          7680      4                coder, slice_reset
-``top.qp``             7680      8                qp
-``top.rate_accuracy``  7680      8                rate_accuracy
-``top.cap``            7680      8                cap
-``top.mblimit``        7680      8                mblimit, with the limit enforced
-``top.mblimit_events`` 7680      8                mblimit_events, with the limit enforced
-``top.mblimit_cap``    7680      8                mblimit_cap, with the limit enforced
-``top.width_3840``     3840      3                crop, slices, queue, reset, width_3840
-``top.outstanding_5``  5760      5                bus_errors, ring_full, crop, single, width_5760
-``top.collide``        7680      4                collide, with the register collisions
-                                                  (``+collisions``)
-``top.write_hold``     7680      4                write_hold, with write responses held back for 200
-                                                  to 12,000 cycles at a time (``+b_hold=200:12000``)
-``top.write_order``    7680      4                write_order, with a ring that takes a write
-                                                  address only once the first beat of its burst is
-                                                  presented (``+aw_after_w``)
-``top.write_stall``    7680      4                write_stall, requiring at least 768 words in the
-                                                  output hold of alr_cabac (``+hold_words=768``)
-``top.stop_points``    7680      4                stop_points
-``lockstep.default_N`` 7680      8                The lockstep case of seed N, 1 to 6, with
-                                                  ``+force_changes`` at seed 6 (see
-                                                  `Lockstep testbench`_)
-``lockstep.narrow_N``  1920      2                The lockstep case of seed N, 7 to 10, with
-                                                  ``+force_changes`` at seed 10
-====================== ========= ================ ===================================================
+=========================== ========= ================ ===================================================
+Variant                     MAX_WIDTH READ_OUTSTANDING Cases
+=========================== ========= ================ ===================================================
+``top.basic``               7680      8                single, queue, content, wide
+``top.narrow``              1920      2                crop, slices, narrow, hd, width_limit
+``top.errors``              7680      4                ring_full, reset, bus_errors, decision, ports
+``top.loop``                7680      8                ranks, mixed
+``top.entropy``             7680      8                entropy
+``top.slow``                7680      8                slow
+``top.rate``                7680      8                rate
+``top.perf``                7680      8                throughput
+``top.targets``             7680      8                throughput, with the targets enforced
+``top.coder``               7680      4                coder, slice_reset
+``top.qp``                  7680      8                qp
+``top.rate_accuracy``       7680      8                rate_accuracy
+``top.cap``                 7680      8                cap
+``top.mblimit``             7680      8                mblimit, with the limit enforced
+``top.mblimit_events``      7680      8                mblimit_events, with the limit enforced
+``top.mblimit_cap``         7680      8                mblimit_cap, with the limit enforced
+``top.width_3840``          3840      3                crop, slices, queue, reset, width_3840
+``top.outstanding_5``       5760      5                bus_errors, ring_full, crop, single, width_5760
+``top.collide``             7680      4                collide, with the register collisions
+                                                       (``+collisions``)
+``top.write_hold``          7680      4                write_hold, with write responses held back for 200
+                                                       to 12,000 cycles at a time (``+b_hold=200:12000``)
+``top.write_order``         7680      4                write_order, with a ring that takes a write
+                                                       address only once the first beat of its burst is
+                                                       presented (``+aw_after_w``)
+``top.write_stall``         7680      4                write_stall, requiring at least 768 words in the
+                                                       output hold of alr_cabac (``+hold_words=768``)
+``top.stop_points``         7680      4                stop_points
+``top.narrow_rate``         7680      8                narrow_stop, narrow_random
+``top.reset_transfer``      7680      8                reset_transfer
+``top.abort_errors``        7680      8                abort_errors
+``top.idr_abort``           7680      8                idr_abort
+``top.narrow_rate_1920``    1920      2                narrow_stop, narrow_random
+``top.reset_transfer_1920`` 1920      2                reset_transfer
+``top.abort_errors_1920``   1920      2                abort_errors
+``top.idr_abort_1920``      1920      2                idr_abort
+``lockstep.default_N``      7680      8                The lockstep case of seed N, 1 to 6, with
+                                                       ``+force_changes`` at seed 6 (see
+                                                       `Lockstep testbench`_)
+``lockstep.narrow_N``       1920      2                The lockstep case of seed N, 7 to 10, with
+                                                       ``+force_changes`` at seed 10
+=========================== ========= ================ ===================================================
 
 =============== ======================================================================================
 Case            Contents
@@ -426,8 +525,9 @@ mblimit_cap     Uniform noise at QP 12 converted until the byte cap reduces it, 
                 slice and 3,000 bytes above it in slices of seven, followed by an uncapped frame
 collide         Reads and W1C writes of ERROR, IRQ_STATUS, STATUS, REPORT_INFO, REPORT_BYTES and
                 RING_WRPTR placed one edge before, at and one edge after the register update of a
-                read error, a write error, a frame report and the end of an abort, whose edge is
-                found from the rise of ``o_irq``, then two frames that must encode correctly
+                read error (on the first read beat of a 16x16 frame alone), a write error, a frame
+                report and the end of an abort, whose edge is found from the rise of ``o_irq``,
+                then two frames that must encode correctly
 write_hold      Frames, an abort and a write error while write responses are held back, then a
                 reset with four write bursts waiting for their responses and a read set up in the
                 first cycle after it, each followed by a frame that must encode correctly
@@ -440,6 +540,21 @@ write_stall     The write channel stalled for 60,000 or 40,000 cycles from the s
 stop_points     54 aborts and 28 resets of 64x64 frames, each a fixed number of cycles (20 to
                 11,000) after the push, most of them while macroblocks pass through the units, and
                 each followed by a frame that must encode correctly
+narrow_stop     A 2x144 frame under target-bits rate control (QP 25, QP range 12 to 24, 280 bits,
+                adaptive quantization strength 2, one slice, pixels in ``narrow_stop``) with
+                CLK_FORCE at 0, a read memory that answers one cycle after the address, write
+                responses at once and a 4 KB ring. It must be reported and equal the model's
+                stream, whose rate control needs the bit count of each macroblock before it
+                starts the next one.
+narrow_random   120 random frames one macroblock wide under target-bits rate control
+                (``random_narrow`` with seed 5), with read latencies of 1 to 8 cycles, write
+                response latencies of 0 to 4 and 10% stalls on every channel
+reset_transfer  Transfers across a reset (see `Transfers across a reset`_), then a frame
+abort_errors    Error responses in an abort (see `Error responses in an abort`_), then a frame
+idr_abort       A 32x32 frame, a 32x32 job pushed with ARREADY held low and aborted before any of
+                its source is read, and a 32x32 frame, which must carry the other
+                ``idr_pic_id`` than the first. Then a frame cut by a read error with a job
+                behind it, and a frame after them.
 =============== ======================================================================================
 
 In ``top.write_stall`` the testbench reads the pointers of the coder's output hold through the
@@ -518,6 +633,38 @@ QP. Flat content at QP 51 never pads, because its few bins per macroblock stay b
 limit's allowance per macroblock. The two ring-wrap frames depend on exact frame sizes, so a
 change of the model's stream that moves them fails the prepare step rather than losing the
 case.
+
+The cases ``narrow_stop``, ``narrow_random``, ``reset_transfer``, ``abort_errors`` and
+``idr_abort`` were run once, on 2026-12-22, with the testbench and case files of this tree on
+the RTL of commit e15f861, from before the stage 3 clock of alr_cabac, the register port, the
+error outputs of both AXI managers and the rule for ``idr_pic_id`` were changed, with
+``TESTS='^top\.(narrow_rate|reset_transfer|abort_errors|idr_abort)(_1920)?$' JOBS=2``. All
+eight variants stopped in cycle 22 at the first access phase of another completer, on the
+assertion ``a_penable_with_psel`` of alr_regs. With ``+other_penable=0`` and
+``+verilator+error+limit+100000`` added, each failed on both builds as follows:
+
+=============== ==============================================================================
+Case            Result on the RTL of e15f861
+=============== ==============================================================================
+narrow_stop     No progress for 400,000 cycles once 5 of its 9 macroblocks had left the loop,
+                with no burst outstanding and no report
+narrow_random   Run alone, 17 frames correct, then ``random5_17`` (10x186, QP 12) stopped in the
+                same way
+reset_transfer  No ``o_pready`` within 16 cycles for the five transfers set up before or during
+                the reset, with 176 failures of ``a_zero_wait`` and ``a_push_waits``. The two
+                transfers set up in the first cycle after the reset completed.
+abort_errors    ERROR 0x00 and IRQ_STATUS 5 after ABORT_DONE (0x04 or 0x08 and 7 expected) for
+                read errors after CTRL.ABORT, read errors after the first one and write errors
+                after the first one. Write errors after CTRL.ABORT set their bit.
+idr_abort       The frame after the abort was the model's stream with ``idr_pic_id`` 0 instead
+                of 1, and the frame after the read error that with 1 instead of 0 (byte 26)
+=============== ==============================================================================
+
+In the same run the lockstep testbench, with its transfers to other completers turned off,
+found the first difference of ``lockstep.default_1`` at ``o_awvalid`` in cycle 25,433, also
+with ``+force_mask=100``, which differs in the clock of alr_cabac alone, and that of
+``lockstep.narrow_7`` at ``o_awvalid`` in cycle 2,451. ``lockstep.default_2`` failed on a frame
+after an abort with 1,167 bytes against the model's 1,168.
 
 Measurements
 ------------
@@ -725,9 +872,11 @@ The host of the first copy is a reduced form of the `Host loop`_. The prepare st
 case from the seed of the variant, in the format of `Case files`_, and prepares it like the
 top-level cases, so that the model writes the stream of every frame. Every frame reported
 complete is compared with that stream bit for bit, and the bytes written before an abort with
-the start of the model's streams. The streams are not decoded with ffmpeg. A report must have
-the status of its cause, and within one abort the complete, started and cancelled frames
-report in that order. Each case contains:
+the start of the model's streams, each for the ``idr_pic_id`` that the reports decide as in
+`Case files`_. The streams are not decoded with ffmpeg. Transfers to other completers are
+driven between the host's own as in the `Host loop`_. A report must have the status of its
+cause, and within one abort the complete, started and cancelled frames report in that order.
+Each case contains:
 
 * random read latencies, write response latencies, stall percentages and stall lengths on all
   five AXI channels, and a ring reader that moves RING_RDPTR in random steps,
@@ -1008,6 +1157,26 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
    * - Read and write errors
      - ``top.errors`` (bus_errors), ``regs``
      - Abort and error checks
+   * - Read and write error responses during an abort, started by CTRL.ABORT or by the first
+       error of the frame
+     - ``top.abort_errors``, ``top.abort_errors_1920``
+     - ERROR, IRQ_STATUS and the report after ABORT_DONE
+   * - A register transfer left on the bus through a reset of the block alone, with its setup
+       phase before the reset, in its last cycle and in the first cycle after it
+     - ``top.reset_transfer``, ``top.reset_transfer_1920``
+     - Cycle, PSLVERR and read data of the response, registers after it
+   * - Transfers to other completers, with PENABLE high and PSEL low, between the block's own
+     - every top-level and lockstep case, ``top.reset_transfer`` for long access phases
+     - No ``o_pready`` or ``o_pslverr`` outside the block's transfers, assertions of alr_regs
+   * - ``idr_pic_id`` of a frame written whole after a job that an abort cancelled or ended
+     - ``top.idr_abort``, ``top.idr_abort_1920``, every top-level and lockstep case with jobs
+       after an abort or a bus error
+     - Stream check with the value that the reports decide
+   * - Frames one macroblock wide under target-bits rate control, in which the coder must
+       finish each macroblock before the next one's bins arrive
+     - ``top.narrow_rate``, ``top.narrow_rate_1920`` (narrow_stop, narrow_random),
+       ``lockstep.*``
+     - Report, stream and decoding checks and the host's progress limit
    * - Back-pressure, random stalls, random initial state, assertions on
      - every top-level case
      - Memory model knobs, ``+verilator+rand+reset+2``
