@@ -1,6 +1,7 @@
 module tb_top;
   import alr_pkg::*;
   import alr_apb_driver_pkg::*;
+  import alr_idr_rule_pkg::*;
   import tb_top_pkg::*;
 
   parameter int unsigned MAX_WIDTH = 7680;
@@ -44,6 +45,7 @@ module tb_top;
   localparam int unsigned QUIET_CYCLES = 10_000;
   localparam int unsigned STALL_LIMIT = 400_000;
   localparam int unsigned IRQ_LIMIT = 2_000_000;
+  localparam int unsigned OTHER_PENABLE_PCT = 50;
   localparam real LOOP_AVERAGE_TARGET = 64.0;
   localparam real LOOP_MAX_TARGET = 96.0;
   localparam real BINS_PER_CYCLE_TARGET = 3.0;
@@ -76,41 +78,89 @@ module tb_top;
   bit   reset_request = 1'b1;
   always #1 clk = ~clk;
 
+  // host state
+  alr_apb_driver                     apb;
+  string                             build_dir;
+  string                             case_dir;
+  string                             case_name;
+  bit                                enforce_targets;
+  int unsigned                       targets_missed;
+  longint unsigned                   cycle;
+  longint unsigned                   max_cycles;
+  int unsigned                       failures;
+  bit                                unmodelled_jobs = 1'b0;
+
+  host_job_t                         jobs                      [          $];
+  host_job_t                         alternates                [int];
+  int unsigned                       pending                   [          $];
+  queued_t                           queued                    [          $];
+  report_t                           to_verify                 [          $];
+  result_t                           results                   [          $];
+  result_t                           case_results              [          $];
+  logic            [            7:0] stream                    [          $];
+  logic            [           31:0] shadow                    [SHADOW_REGS];
+  int unsigned                       next_slot;
+  addr_t                             ring_base;
+  longint unsigned                   ring_size;
+  logic            [           31:0] host_wrptr;
+  logic            [           31:0] reader_rdptr;
+  longint unsigned                   rdptr;
+  longint unsigned                   frame_start;
+  bit                                aborting;
+  bit                                abort_by_host;
+  bit                                abort_read_error;
+  bit                                abort_write_error;
+  int unsigned                       abort_status_seen;
+  bit                                read_error_armed;
+  bit                                write_error_armed;
+  bit                                read_error_reported;
+  bit                                write_error_reported;
+  longint unsigned                   last_progress;
+
+  // reset requests
+  int unsigned                       reset_mode;
+  longint unsigned                   reset_arg;
+  longint unsigned                   reset_armed_at;
+  bit                                reset_armed;
+  bit                                reset_hit;
+  bit                                first_access_exact = 1'b0;
+  longint unsigned                   loop_base;
+
   // dut ports
-  logic                    irq;
-  logic                    arvalid;
-  logic                    arready;
-  logic  [   AXI_ID_W-1:0] arid;
-  addr_t                   araddr;
-  logic  [  AXI_LEN_W-1:0] arlen;
-  logic  [            2:0] arsize;
-  logic  [            1:0] arburst;
-  logic  [            3:0] arcache;
-  logic  [            2:0] arprot;
-  logic                    rvalid;
-  logic                    rready;
-  logic  [   AXI_ID_W-1:0] rid;
-  logic  [  RD_DATA_W-1:0] rdata;
-  logic  [            1:0] rresp;
-  logic                    rlast;
-  logic                    awvalid;
-  logic                    awready;
-  logic  [   AXI_ID_W-1:0] awid;
-  addr_t                   awaddr;
-  logic  [  AXI_LEN_W-1:0] awlen;
-  logic  [            2:0] awsize;
-  logic  [            1:0] awburst;
-  logic  [            3:0] awcache;
-  logic  [            2:0] awprot;
-  logic                    wvalid;
-  logic                    wready;
-  logic  [  WR_DATA_W-1:0] wdata;
-  logic  [WR_DATA_W/8-1:0] wstrb;
-  logic                    wlast;
-  logic                    bvalid;
-  logic                    bready;
-  logic  [   AXI_ID_W-1:0] bid;
-  logic  [            1:0] bresp;
+  logic                              irq;
+  logic                              arvalid;
+  logic                              arready;
+  logic            [   AXI_ID_W-1:0] arid;
+  addr_t                             araddr;
+  logic            [  AXI_LEN_W-1:0] arlen;
+  logic            [            2:0] arsize;
+  logic            [            1:0] arburst;
+  logic            [            3:0] arcache;
+  logic            [            2:0] arprot;
+  logic                              rvalid;
+  logic                              rready;
+  logic            [   AXI_ID_W-1:0] rid;
+  logic            [  RD_DATA_W-1:0] rdata;
+  logic            [            1:0] rresp;
+  logic                              rlast;
+  logic                              awvalid;
+  logic                              awready;
+  logic            [   AXI_ID_W-1:0] awid;
+  addr_t                             awaddr;
+  logic            [  AXI_LEN_W-1:0] awlen;
+  logic            [            2:0] awsize;
+  logic            [            1:0] awburst;
+  logic            [            3:0] awcache;
+  logic            [            2:0] awprot;
+  logic                              wvalid;
+  logic                              wready;
+  logic            [  WR_DATA_W-1:0] wdata;
+  logic            [WR_DATA_W/8-1:0] wstrb;
+  logic                              wlast;
+  logic                              bvalid;
+  logic                              bready;
+  logic            [   AXI_ID_W-1:0] bid;
+  logic            [            1:0] bresp;
 
   alr_apb_if apb_if (
       .clk  (clk),
@@ -175,30 +225,35 @@ module tb_top;
   assign models_rst_n = rst_n || models_hold;
 
   // channel gates between the memories and the block
+  logic source_arvalid;
+  logic source_arready;
   logic source_rvalid;
   logic source_rready;
   logic ring_awvalid;
   logic ring_awready;
   logic ring_bvalid;
   logic ring_bready;
+  bit   read_address_open = 1'b1;
   bit   read_open = 1'b1;
   bit   address_open;
   bit   response_open;
   bit   response_trial_open = 1'b1;
   bit   response_hold_open = 1'b1;
-  assign rvalid        = source_rvalid && read_open;
-  assign source_rready = rready && read_open;
-  assign ring_awvalid  = awvalid && address_open;
-  assign awready       = ring_awready && address_open;
-  assign response_open = response_trial_open && response_hold_open;
-  assign bvalid        = ring_bvalid && response_open;
-  assign ring_bready   = bready && response_open;
+  assign source_arvalid = arvalid && read_address_open;
+  assign arready        = source_arready && read_address_open;
+  assign rvalid         = source_rvalid && read_open;
+  assign source_rready  = rready && read_open;
+  assign ring_awvalid   = awvalid && address_open;
+  assign awready        = ring_awready && address_open;
+  assign response_open  = response_trial_open && response_hold_open;
+  assign bvalid         = ring_bvalid && response_open;
+  assign ring_bready    = bready && response_open;
 
   alr_axi_rd_mem u_source (
       .i_clk    (clk),
       .i_rst_n  (models_rst_n),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
+      .i_arvalid(source_arvalid),
+      .o_arready(source_arready),
       .i_arid   (arid),
       .i_araddr (araddr),
       .i_arlen  (arlen),
@@ -539,52 +594,6 @@ module tb_top;
       .i_unit_outputs  (unit_outputs)
   );
 
-  // host state
-  alr_apb_driver          apb;
-  string                  build_dir;
-  string                  case_dir;
-  string                  case_name;
-  bit                     enforce_targets;
-  int unsigned            targets_missed;
-  longint unsigned        cycle;
-  longint unsigned        max_cycles;
-  int unsigned            failures;
-
-  host_job_t              jobs                      [          $];
-  int unsigned            pending                   [          $];
-  queued_t                queued                    [          $];
-  report_t                to_verify                 [          $];
-  result_t                results                   [          $];
-  result_t                case_results              [          $];
-  logic            [ 7:0] stream                    [          $];
-  logic            [31:0] shadow                    [SHADOW_REGS];
-  int unsigned            next_slot;
-  addr_t                  ring_base;
-  longint unsigned        ring_size;
-  logic            [31:0] host_wrptr;
-  logic            [31:0] reader_rdptr;
-  longint unsigned        rdptr;
-  longint unsigned        frame_start;
-  bit                     aborting;
-  bit                     abort_by_host;
-  bit                     abort_read_error;
-  bit                     abort_write_error;
-  int unsigned            abort_status_seen;
-  bit                     read_error_armed;
-  bit                     write_error_armed;
-  bit                     read_error_reported;
-  bit                     write_error_reported;
-  longint unsigned        last_progress;
-
-  // reset requests
-  int unsigned            reset_mode;
-  longint unsigned        reset_arg;
-  longint unsigned        reset_armed_at;
-  bit                     reset_armed;
-  bit                     reset_hit;
-  bit                     first_access_exact = 1'b0;
-  longint unsigned        loop_base;
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > max_cycles) begin
@@ -597,38 +606,51 @@ module tb_top;
     $error("%s: %s", case_name, text);
   endfunction
 
-  // macroblock bits to rate control against the model, in coding order, once each
+  // macroblock bits to rate control against the model, in coding order, once each. Before
+  // the report of a job coded with both idr_pic_id values decides, either model's bits pass,
+  // and the bits of a complete frame are checked again once it has.
   int unsigned slot_job      [JOB_SLOTS];
   int unsigned model_mb_bits [int]       [int];
   int unsigned model_mb_pcm  [int];
+  int unsigned other_mb_bits [int]       [int];
   int unsigned seen_mb_bits  [int]       [int];
   int unsigned next_mb_addr  [int];
   bit          mb_bits_failed[int];
 
-  function automatic void load_mb_bits(int unsigned index);
+  function automatic void load_mb_bits(int unsigned index, bit other = 1'b0);
     int    fd;
     int    address;
     int    bits;
     int    pcm;
     string line;
-    fd = $fopen(job_file(index, "_bits.txt"), "r");
+    fd = $fopen(other ? other_file(index, "_bits.txt") : model_file(index, "_bits.txt"), "r");
     if (fd == 0) begin
       $fatal(1, "no macroblock bits for job %0d", index);
     end
-    model_mb_pcm[index] = 0;
+    if (other) begin
+      other_mb_bits.delete(index);
+    end else begin
+      model_mb_bits.delete(index);
+      model_mb_pcm[index] = 0;
+    end
     while ($fgets(
         line, fd
     ) > 0) begin
       if ($sscanf(line, "%d %d %d", address, bits, pcm) != 3) begin
         $fatal(1, "bad macroblock bits line of job %0d: %s", index, line);
       end
-      model_mb_bits[index][address] = bits;
-      model_mb_pcm[index] += pcm;
+      if (other) begin
+        other_mb_bits[index][address] = bits;
+      end else begin
+        model_mb_bits[index][address] = bits;
+        model_mb_pcm[index] += pcm;
+      end
     end
     $fclose(fd);
-    if (model_mb_bits[index].size() != jobs[index].mbs) begin
+    if ((other ? other_mb_bits[index].size() : model_mb_bits[index].size()) != jobs[index].mbs)
+    begin
       $fatal(1, "job %0d: bits of %0d macroblocks from the model, %0d in the frame", index,
-             model_mb_bits[index].size(), jobs[index].mbs);
+             other ? other_mb_bits[index].size() : model_mb_bits[index].size(), jobs[index].mbs);
     end
   endfunction
 
@@ -641,7 +663,7 @@ module tb_top;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.mb_bits_valid && !collisions_running) begin
+    if (rst_n && u_dut.mb_bits_valid && !unmodelled_jobs) begin
       int unsigned index;
       int unsigned address;
       int unsigned bits;
@@ -665,7 +687,9 @@ module tb_top;
                            next_mb_addr[index]);
           mb_bits_fault(index, text);
         end
-        if (bits != expected) begin
+        if (bits != expected && !(other_mb_bits.exists(
+                index
+            ) && other_mb_bits[index][address] == bits)) begin
           text = $sformatf("macroblock %0d has %0d bits, model %0d", address, bits, expected);
           mb_bits_fault(index, text);
         end
@@ -691,6 +715,14 @@ module tb_top;
     end
     largest = 0;
     foreach (seen_mb_bits[index][address]) begin
+      if (seen_mb_bits[index][address] != model_mb_bits[index][address]) begin
+        mb_bits_fault(index, $sformatf(
+                      "macroblock %0d has %0d bits, model %0d",
+                      address,
+                      seen_mb_bits[index][address],
+                      model_mb_bits[index][address]
+                      ));
+      end
       if (seen_mb_bits[index][address] > largest) begin
         largest = seen_mb_bits[index][address];
       end
@@ -733,9 +765,64 @@ module tb_top;
   function automatic void clear_mb_bits();
     model_mb_bits.delete();
     model_mb_pcm.delete();
+    other_mb_bits.delete();
     seen_mb_bits.delete();
     next_mb_addr.delete();
     mb_bits_failed.delete();
+  endfunction
+
+  // abort causes seen on the bus since the last accepted push, and the idr_pic_id of each
+  // report, decided from the statuses read before it
+  alr_idr_rule idr_rule;
+  bit          abort_since_push;
+
+  always @(posedge clk) begin
+    if (rst_n && ((rvalid && rready && rresp[1]) || (bvalid && bready && bresp[1])
+        || (apb_if.psel && apb_if.penable && apb_if.pready && !apb_if.pslverr && apb_if.pwrite
+        && apb_if.paddr == REG_CTRL && apb_if.pwdata[0]))) begin
+      abort_since_push = 1'b1;
+    end
+  end
+
+  // the fields of the model's run with the other idr_pic_id
+  function automatic void swap_runs(int unsigned index);
+    host_job_t other;
+    other                       = alternates[index];
+    alternates[index].bin_count = jobs[index].bin_count;
+    alternates[index].bytes     = jobs[index].bytes;
+    alternates[index].mb_bits   = jobs[index].mb_bits;
+    alternates[index].status    = jobs[index].status;
+    alternates[index].idr       = jobs[index].idr;
+    alternates[index].variant   = jobs[index].variant;
+    jobs[index].bin_count       = other.bin_count;
+    jobs[index].bytes           = other.bytes;
+    jobs[index].mb_bits         = other.mb_bits;
+    jobs[index].status          = other.status;
+    jobs[index].idr             = other.idr;
+    jobs[index].variant         = other.variant;
+  endfunction
+
+  // the job takes the model's run with the idr_pic_id that the reports decide
+  function automatic void decide_idr(int unsigned index, int unsigned status);
+    int unsigned idr;
+    idr = idr_rule.next(status == FRAME_COMPLETE || status == FRAME_CAP_REACHED,
+                        jobs[index].after_abort);
+    if (alternates.exists(index)) begin
+      if (idr != jobs[index].idr) begin
+        swap_runs(index);
+        load_mb_bits(index);
+      end
+      other_mb_bits.delete(index);
+      $display("%s: %s reports %0d and takes idr_pic_id %0d", case_name, jobs[index].name, status,
+               idr);
+    end else if (idr != jobs[index].idr) begin
+      fail($sformatf(
+           "%s takes idr_pic_id %0d by its reports, the model coded it with %0d only",
+           jobs[index].name,
+           idr,
+           jobs[index].idr
+           ));
+    end
   endfunction
 
   // byte cap lag: in steady state alr_rc never waits for the count of macroblock n - 16
@@ -851,6 +938,11 @@ module tb_top;
     return $sformatf("%s/job_%0d%s", case_dir, index, suffix);
   endfunction
 
+  // the model's output for the idr_pic_id that the job was given
+  function automatic string model_file(int unsigned index, string suffix);
+    return job_file(index, {jobs[index].variant, suffix});
+  endfunction
+
   // the ring reader takes bytes up to the last RING_WRPTR read, and the host passes its
   // pointer back through RING_RDPTR
   task automatic read_ring();
@@ -910,7 +1002,7 @@ module tb_top;
     int              status;
     job         = jobs[index];
     frame_bytes = longint'(job.width * job.height * 3 / 2);
-    load_bytes(job_file(index, ".264"), expected);
+    load_bytes(model_file(index, ".264"), expected);
     if (bytes != expected.size()) begin
       fail($sformatf("%s: %0d bytes reported, model wrote %0d", job.name, bytes, expected.size()));
     end
@@ -918,6 +1010,7 @@ module tb_top;
       if (stream[first+i] !== expected[i]) begin
         fail($sformatf(
              "%s: stream byte %0d is %02h, model %02h", job.name, i, stream[first+i], expected[i]));
+        check_other_idr(index, first, bytes);
         break;
       end
     end
@@ -943,7 +1036,7 @@ module tb_top;
     end
     if (job.options[0]) begin
       load_bytes(decoded_path, decoded);
-      load_bytes(job_file(index, ".yuv"), recon);
+      load_bytes(model_file(index, ".yuv"), recon);
       if (decoded.size() != recon.size()) begin
         fail($sformatf(
              "%s: %0d bytes decoded, %0d reconstructed", job.name, decoded.size(), recon.size()));
@@ -961,6 +1054,39 @@ module tb_top;
       fail($sformatf(
            "%s: %0d bytes decoded, expected %0d", job.name, file_size(decoded_path), frame_bytes));
     end
+  endtask
+
+  // the model's output with the other idr_pic_id, for a job coded with both
+  function automatic string other_file(int unsigned index, string suffix);
+    return job_file(index, {alternates[index].variant, suffix});
+  endfunction
+
+  function automatic bit stream_matches(longint unsigned first, longint unsigned bytes,
+                                        const ref logic [7:0] model[$]);
+    if (model.size() < bytes) begin
+      return 1'b0;
+    end
+    for (longint unsigned i = 0; i < bytes; i++) begin
+      if (stream[first+i] !== model[i]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // a frame that equals the model's stream with the other idr_pic_id
+  task automatic check_other_idr(int unsigned index, longint unsigned first,
+                                 longint unsigned bytes);
+    logic [7:0] other[$];
+    if (!alternates.exists(index)) begin
+      return;
+    end
+    load_bytes(other_file(index, ".264"), other);
+    if (other.size() != bytes || !stream_matches(first, bytes, other)) begin
+      return;
+    end
+    $display("%s: %s: the frame is the model's stream with idr_pic_id %0d, expected %0d",
+             case_name, jobs[index].name, alternates[index].idr, jobs[index].idr);
   endtask
 
   function automatic result_t summarize(int unsigned index, frame_stat_t stat);
@@ -1043,6 +1169,7 @@ module tb_top;
       end else begin
         longint unsigned       stop;
         logic            [7:0] expected[$];
+        logic            [7:0] other   [$];
         logic            [7:0] part    [$];
         stop = frame_start + (report.offset + ring_size - frame_start % ring_size) % ring_size;
         if (stream.size() < stop) begin
@@ -1057,8 +1184,12 @@ module tb_top;
             if (to_verify[i].status != FRAME_COMPLETE && to_verify[i].status != FRAME_CAP_REACHED &&
                 to_verify[i].status != FRAME_CANCELLED)
             begin
-              load_bytes(job_file(to_verify[i].job, ".264"), part);
+              load_bytes(model_file(to_verify[i].job, ".264"), part);
               expected = {expected, part};
+              if (alternates.exists(to_verify[i].job)) begin
+                load_bytes(other_file(to_verify[i].job, ".264"), part);
+              end
+              other = {other, part};
             end
           end
           for (longint unsigned i = frame_start; i < stop; i++) begin
@@ -1068,6 +1199,11 @@ module tb_top;
                    jobs[report.job].name,
                    i - frame_start
                    ));
+              if (stream_matches(frame_start, stop - frame_start, other)) begin
+                $display(
+                    "%s: %s: the partly written bytes are the model's with the other idr_pic_id",
+                    case_name, jobs[report.job].name);
+              end
               break;
             end
           end
@@ -1159,6 +1295,7 @@ module tb_top;
       report.offset = offset;
       report.bytes  = bytes;
       report.stat   = u_meter.take(info[5:4]);
+      decide_idr(entry.job, report.status);
       check_status(entry, report.status);
       u_meter.release_slot(info[5:4]);
       reg_write(REG_REPORT_POP, 32'h0);
@@ -1310,8 +1447,10 @@ module tb_top;
       return;
     end
     queued.push_back('{job: pending[0], slot: next_slot});
-    slot_job[next_slot] = pending[0];
-    next_slot           = (next_slot + 1) % JOB_SLOTS;
+    slot_job[next_slot]          = pending[0];
+    jobs[pending[0]].after_abort = abort_since_push;
+    abort_since_push             = 1'b0;
+    next_slot                    = (next_slot + 1) % JOB_SLOTS;
     void'(pending.pop_front());
     last_progress = cycle;
   endtask
@@ -1458,8 +1597,11 @@ module tb_top;
     for (int r = 0; r < SHADOW_REGS; r++) begin
       shadow[r] = '0;
     end
-    shadow[6]     = QP_RESET;
+    shadow[6] = QP_RESET;
+    read_address_open <= 1'b1;
     last_progress = cycle;
+    idr_rule.restart();
+    abort_since_push = 1'b0;
   endtask
 
   task automatic program_ring(addr_t base, longint unsigned size);
@@ -1501,6 +1643,8 @@ module tb_top;
     after_reset();
     quiet_check("the reset");
   endtask
+
+  localparam int unsigned ADDRESS_RELEASE = 64;
 
   // the jobs listed before the abort are pushed before its condition is tested
   task automatic do_abort(int unsigned mode, longint unsigned arg);
@@ -1559,6 +1703,13 @@ module tb_top;
         case_name, cycle, u_source.outstanding(), write_outstanding,
         u_meter.info_count - loop_base, u_dut.unit_busy[UNIT_FD]);
     reg_write(REG_CTRL, 32'h1);
+
+    // a read address held back by the bus must still be taken for the abort to end
+    if (!read_address_open) begin
+      wait_cycles(ADDRESS_RELEASE);
+      read_address_open <= 1'b1;
+      @(posedge clk);
+    end
     while (aborting && !reset_hit) begin
       service();
     end
@@ -2006,17 +2157,16 @@ module tb_top;
   localparam logic [APB_ADDR_W-1:0] REG_BYTE_CAP = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_OPTIONS = 12'h064;
 
-  bit              collisions_running = 1'b0;
   bit              trial_active = 1'b0;
   int unsigned     trial_source = 0;
   bit              trial_gate_r = 1'b0;
   longint unsigned trial_open_edge = 0;
   longint unsigned trial_done_edge = 0;
-  longint unsigned trial_rises               [      $];
-  longint unsigned trial_handshakes          [      $];
+  longint unsigned trial_rises         [      $];
+  longint unsigned trial_handshakes    [      $];
   logic            trial_irq_r = 1'b0;
-  bit              trial_hit                 [SOURCES] [ACCESSES];
-  int unsigned     trial_count               [SOURCES] [ACCESSES];
+  bit              trial_hit           [SOURCES] [ACCESSES];
+  int unsigned     trial_count         [SOURCES] [ACCESSES];
 
   // edges are named by the cycle count sampled at them
   always @(posedge clk) begin
@@ -2176,8 +2326,9 @@ module tb_top;
     port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
     if (source == SOURCE_READ_ERROR) begin
       read_open <= 1'b0;
-      u_source.set_error_range(TRIAL_LUMA, TRIAL_CHROMA + TRIAL_SIDE * TRIAL_SIDE / 2,
-                               AXI_RESP_SLVERR);
+
+      // the first beat alone, because every later error response would set ERROR again
+      u_source.set_error_range(TRIAL_LUMA, TRIAL_LUMA + RD_DATA_W / 8, AXI_RESP_SLVERR);
     end else begin
       response_trial_open <= 1'b0;
       if (source == SOURCE_WRITE_ERROR) begin
@@ -2354,7 +2505,7 @@ module tb_top;
     int          delay;
     logic [31:0] unused;
     case_name             = "collisions";
-    collisions_running    = 1'b1;
+    unmodelled_jobs       = 1'b1;
     apb.idle_min          = 0;
     apb.idle_max          = 0;
     u_source.latency_min  = 16;
@@ -2406,9 +2557,355 @@ module tb_top;
         end
       end
     end
-    apb.idle_max       = 2;
-    collisions_running = 1'b0;
+    apb.idle_max    = 2;
+    unmodelled_jobs = 1'b0;
     set_bus_defaults();
+  endtask
+
+  // register transfers that a reset leaves on the bus, whose requester holds the access phase
+  // until o_pready as AMBA APB requires
+  localparam int unsigned CROSS_LIMIT = 16;
+  localparam int unsigned CROSS_RESET_CYCLES = 3;
+  localparam int unsigned OTHER_ACCESS_CYCLES = 3;
+
+  function automatic string port_name(bit write);
+    if (write) begin
+      return "write";
+    end
+    return "read";
+  endfunction
+
+  function automatic bit in_reset(int k, int reset_first);
+    return k >= reset_first && k < reset_first + int'(CROSS_RESET_CYCLES);
+  endfunction
+
+  // Cycles are counted from the first of the task. The reset is low from cycle reset_first for
+  // three cycles, and the access phase follows the setup phase in cycle setup. A transfer whose
+  // setup phase the block saw completes after waits wait states with expected as read data.
+  task automatic cross_reset(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [31:0] wdata, input int setup, input int reset_first,
+                             input int waits, input logic [31:0] expected);
+    int           access;
+    int           ready;
+    bit           seen;
+    logic  [31:0] data;
+    logic         error;
+    string        what;
+
+    // first access cycle after the reset, unless the reset ends before the setup phase
+    seen   = reset_first + int'(CROSS_RESET_CYCLES) <= setup;
+    access = setup + 1;
+    if (access < reset_first + int'(CROSS_RESET_CYCLES)) access = reset_first + CROSS_RESET_CYCLES;
+    what = $sformatf(
+        "%s of 0x%03h set up in cycle %0d, reset in cycles %0d to %0d",
+        port_name(
+            write
+        ),
+        addr,
+        setup,
+        reset_first,
+        reset_first + CROSS_RESET_CYCLES - 1
+    );
+
+    ready = -1;
+    data = '0;
+    error = 1'b0;
+    @(negedge clk);
+    models_hold   = 1'b1;
+    reset_request = in_reset(0, reset_first);
+    for (int k = 0; k <= access + int'(CROSS_LIMIT) && ready < 0; k++) begin
+      @(posedge clk);
+      apb_if.psel    <= k >= setup;
+      apb_if.penable <= k > setup;
+      apb_if.pwrite  <= write;
+      apb_if.paddr   <= addr;
+      apb_if.pwdata  <= wdata;
+      apb_if.pstrb   <= write ? 4'hf : 4'h0;
+      apb_if.pprot   <= '0;
+      @(negedge clk);
+      if (k > setup && apb_if.pready) begin
+        ready = k;
+        data  = apb_if.prdata;
+        error = apb_if.pslverr;
+      end
+      reset_request = in_reset(k + 1, reset_first);
+    end
+    @(posedge clk);
+    apb.release_bus();
+    models_hold = 1'b0;
+
+    if (ready < 0) begin
+      fail($sformatf("%s: no o_pready in %0d cycles from cycle %0d", what, CROSS_LIMIT, access));
+    end else if (seen && (ready != access + waits || error || data != expected)) begin
+      fail($sformatf(
+           "%s: o_pready in cycle %0d with PSLVERR %0d and data %08h, expected cycle %0d, 0, %08h",
+           what,
+           ready,
+           error,
+           data,
+           access + waits,
+           expected
+           ));
+    end else if (!seen && (ready != access + 1 || !error || data != '0)) begin
+      fail($sformatf(
+           "%s: o_pready in cycle %0d with PSLVERR %0d and data %08h, expected refused in cycle %0d",
+           what,
+           ready,
+           error,
+           data,
+           access + 1
+           ));
+    end else begin
+      $display("%s: %s, o_pready in cycle %0d with PSLVERR %0d", case_name, what, ready, error);
+    end
+  endtask
+
+  // registers as reset, and a read and a write that work as usual
+  task automatic after_cross(input logic [31:0] enable);
+    port_check(1'b0, REG_ERROR, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, enable);
+    port_check(1'b0, REG_ID, '0, 4'h0, 1'b0, ID_VALUE);
+    port_check(1'b1, REG_IRQ_ENABLE, IRQ_ERROR | IRQ_ABORT_DONE, 4'hf, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, IRQ_ERROR | IRQ_ABORT_DONE);
+    port_check(1'b1, REG_IRQ_ENABLE, '0, 4'hf, 1'b0, '0);
+  endtask
+
+  // the access phase of a write to another completer, with this block's address on the bus
+  task automatic other_access(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata);
+    for (int k = 0; k <= int'(OTHER_ACCESS_CYCLES); k++) begin
+      apb_if.psel    <= 1'b0;
+      apb_if.penable <= k != 0;
+      apb_if.pwrite  <= 1'b1;
+      apb_if.paddr   <= addr;
+      apb_if.pwdata  <= wdata;
+      apb_if.pstrb   <= 4'hf;
+      @(negedge clk);
+      if (apb_if.pready || apb_if.pslverr) begin
+        fail($sformatf("o_pready or o_pslverr with PSEL low and PENABLE %0d", k != 0));
+      end
+      @(posedge clk);
+    end
+    apb.release_bus();
+  endtask
+
+  task automatic check_reset_transfers();
+    apb.idle_max = 0;
+
+    // setup before the reset, access phase through it and held after it
+    cross_reset(1'b0, REG_ID, '0, 0, 1, 0, '0);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 0, 1, 0, '0);
+    after_cross('0);
+
+    // reset in the wait states of a push, whose refusal must set no ERROR bit
+    cross_reset(1'b1, REG_JOB_PUSH, '0, 0, 3, PUSH_WAIT_STATES, '0);
+    after_cross('0);
+
+    // setup phase in the last cycle of the reset
+    cross_reset(1'b0, REG_ID, '0, 2, 0, 0, '0);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 2, 0, 0, '0);
+    after_cross('0);
+
+    // setup phase in the first cycle out of reset
+    cross_reset(1'b0, REG_ID, '0, 3, 0, 0, ID_VALUE);
+    after_cross('0);
+    cross_reset(1'b1, REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ERROR, 3, 0, 0, '0);
+    after_cross(IRQ_FRAME_DONE | IRQ_ERROR);
+
+    // another completer's transfer changes nothing here
+    other_access(REG_IRQ_ENABLE, IRQ_FRAME_DONE);
+    port_check(1'b0, REG_IRQ_ENABLE, '0, 4'h0, 1'b0, '0);
+    other_access(REG_CTRL, 32'h1);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+    port_check(1'b0, REG_IRQ_STATUS, '0, 4'h0, 1'b0, '0);
+
+    // host state as after any reset
+    apb.idle_max  = 2;
+    models_hold   = 1'b1;
+    reset_request = 1'b1;
+    reset_hit     = 1'b1;
+    after_reset();
+    models_hold = 1'b0;
+  endtask
+
+  // bus error responses that meet an abort, by the host or by the first error of the frame
+  localparam logic [31:0] ERROR_LUMA = 32'h3400_0000;
+  localparam logic [31:0] ERROR_CHROMA = 32'h3480_0000;
+  localparam int unsigned ERROR_WIDTH = 64;
+  localparam int unsigned ERROR_HEIGHT = 32;
+  localparam int unsigned ERROR_SETTLE = 500;
+  localparam int unsigned ERROR_LIMIT = 50_000;
+  localparam int unsigned ERROR_BURSTS = 1000;
+  localparam logic [31:0] ERROR_QP = 32'h0033_000C;
+
+  task automatic error_job();
+    port_check(1'b1, REG_LUMA_ADDR, ERROR_LUMA, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_ADDR, ERROR_CHROMA, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_LUMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SIZE, (ERROR_HEIGHT << 16) | ERROR_WIDTH, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SLICE_MBS, 32'd8, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_QP, ERROR_QP, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_TARGET_BITS, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_BYTE_CAP, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_OPTIONS, '0, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_JOB_PUSH, '0, 4'hf, 1'b0, '0);
+  endtask
+
+  function automatic longint unsigned bursts_held(bit write);
+    return write ? write_outstanding : longint'(u_source.outstanding());
+  endfunction
+
+  function automatic longint unsigned responses_taken(bit write);
+    return write ? responded_count : u_source.beats_returned;
+  endfunction
+
+  // bursts on one port once their count has not changed for ERROR_SETTLE cycles
+  task automatic settle_held(input bit write, output longint unsigned held);
+    longint unsigned since;
+    longint unsigned start;
+    held  = 0;
+    since = cycle;
+    start = cycle;
+    while ((held == 0 || cycle - since < ERROR_SETTLE) && cycle - start < ERROR_LIMIT) begin
+      @(posedge clk);
+      if (bursts_held(write) != held) begin
+        held  = bursts_held(write);
+        since = cycle;
+      end
+    end
+  endtask
+
+  // the gate opens in a cycle in which a response waits behind it, and closes at the next edge
+  task automatic release_one(input bit write);
+    longint unsigned taken;
+    longint unsigned start;
+    taken = responses_taken(write);
+    start = cycle;
+    while (responses_taken(
+        write
+    ) == taken && cycle - start < ERROR_LIMIT) begin
+      @(negedge clk);
+      if (responses_taken(write) == taken && (write ? ring_bvalid : source_rvalid)) begin
+        if (write) response_trial_open = 1'b1;
+        else read_open = 1'b1;
+        @(posedge clk);
+        if (write) response_trial_open <= 1'b0;
+        else read_open <= 1'b0;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic error_trial(input bit write, input bit host_abort);
+    logic            [31:0] error_bit;
+    logic            [31:0] status;
+    logic            [31:0] wrptr;
+    logic            [31:0] data;
+    longint unsigned        held;
+    string                  what;
+    error_bit = write ? ERROR_WRITE_BUS : ERROR_READ_BUS;
+    status    = host_abort ? FRAME_ABORTED : write ? FRAME_WRITE_ERROR : FRAME_READ_ERROR;
+    what      = $sformatf("%s error responses", port_name(write));
+    if (host_abort) begin
+      what = {what, " during an abort by CTRL"};
+    end else begin
+      what = {what, " after the first of a frame"};
+    end
+
+    // every response of the job is an error and waits at the closed gate
+    port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+    if (write) begin
+      response_trial_open <= 1'b0;
+      u_ring.error_resp = AXI_RESP_SLVERR;
+      u_ring.inject_error(1, ERROR_BURSTS);
+    end else begin
+      read_open <= 1'b0;
+      u_source.set_error_range(ERROR_LUMA, ERROR_CHROMA + ERROR_WIDTH * ERROR_HEIGHT / 2,
+                               AXI_RESP_SLVERR);
+    end
+    error_job();
+    settle_held(write, held);
+    $display("%s: %s, %0d bursts held", case_name, what, held);
+    if (held < 2) begin
+      fail($sformatf("%s: %0d bursts held, at least 2 needed", what, held));
+    end
+
+    // the abort, which must wait for the held responses
+    if (host_abort) begin
+      port_check(1'b1, REG_CTRL, 32'h1, 4'hf, 1'b0, '0);
+    end else begin
+      release_one(write);
+    end
+    repeat (ERROR_SETTLE) @(posedge clk);
+    port_read(REG_STATUS, data);
+    if (!data[STATUS_ABORTING_BIT]) begin
+      fail($sformatf(
+           "%s: STATUS %04h with %0d bursts held, expected ABORTING",
+           what,
+           data[15:0],
+           bursts_held(
+               write
+           )
+           ));
+    end
+
+    // the record of the first error cleared
+    if (!host_abort) begin
+      port_check(1'b0, REG_ERROR, '0, 4'h0, 1'b0, error_bit);
+      port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+      port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+    end
+
+    // the other responses arrive during the abort
+    if (write) response_trial_open <= 1'b1;
+    else read_open <= 1'b1;
+    poll_register(REG_IRQ_STATUS, IRQ_ABORT_DONE, "end of the abort", data);
+    port_read(REG_ERROR, data);
+    if (data != error_bit) begin
+      fail($sformatf("%s: ERROR %02h after the abort, expected %02h", what, data, error_bit));
+    end
+    port_read(REG_IRQ_STATUS, data);
+    if (data != (IRQ_FRAME_DONE | IRQ_ERROR | IRQ_ABORT_DONE)) begin
+      fail($sformatf("%s: IRQ_STATUS %0h after the abort, expected 7", what, data));
+    end
+    port_read(REG_REPORT_INFO, data);
+    if (data[0] != 1'b1 || data[10:8] != status[2:0]) begin
+      fail($sformatf("%s: REPORT_INFO %04h, expected status %0d", what, data[15:0], status));
+    end
+    port_read(REG_RING_WRPTR, wrptr);
+    port_check(1'b0, REG_REPORT_OFFSET, '0, 4'h0, 1'b0, wrptr);
+    port_check(1'b0, REG_REPORT_BYTES, '0, 4'h0, 1'b0, '0);
+    port_check(1'b1, REG_REPORT_POP, '0, 4'hf, 1'b0, '0);
+    port_check(1'b0, REG_STATUS, '0, 4'h0, 1'b0, '0);
+
+    u_source.clear_error_range();
+    u_ring.inject_error(0, 0);
+    port_check(1'b1, REG_IRQ_STATUS, '1, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_ERROR, '1, 4'hf, 1'b0, '0);
+  endtask
+
+  task automatic check_abort_errors();
+    unmodelled_jobs = 1'b1;
+    apb.idle_max    = 0;
+    u_source.load_nv12_pattern(11, ERROR_WIDTH, ERROR_HEIGHT, ERROR_LUMA, ERROR_WIDTH, ERROR_CHROMA,
+                               ERROR_WIDTH);
+    error_trial(1'b0, 1'b1);
+    error_trial(1'b1, 1'b1);
+    error_trial(1'b0, 1'b0);
+    error_trial(1'b1, 1'b0);
+    unmodelled_jobs = 1'b0;
+
+    apb.idle_max    = 2;
+    models_hold     = 1'b1;
+    reset_request   = 1'b1;
+    reset_hit       = 1'b1;
+    after_reset();
+    models_hold = 1'b0;
   endtask
 
   // command list written by the prepare step
@@ -2421,7 +2918,7 @@ module tb_top;
     int        flags;
     count = $sscanf(
         line,
-        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
+        "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s",
         keyword,
         job.index,
         accept,
@@ -2445,9 +2942,10 @@ module tb_top;
         flags,
         job.mb_bits,
         job.status,
+        job.idr,
         job.name
     );
-    if (count != 24) begin
+    if (count != 25) begin
       $fatal(1, "bad job line: %s", line);
     end
     job.accept      = accept != 0;
@@ -2517,6 +3015,25 @@ module tb_top;
         u_ring.stall_run      = values[11];
       end
       "job":   load_job(line);
+      "alternate": begin
+        host_job_t job;
+        void'($sscanf(line, "%s %d", keyword, first));
+        job = jobs[first];
+        void'($sscanf(
+            line,
+            "%s %d %d %d %d %d",
+            keyword,
+            first,
+            job.bin_count,
+            job.bytes,
+            job.mb_bits,
+            job.status
+        ));
+        job.idr           = 1 - job.idr;
+        job.variant       = "_alt";
+        alternates[first] = job;
+        load_mb_bits(int'(first), 1'b1);
+      end
       "drain": drain();
       "hold": begin
         void'($sscanf(line, "%s %d", keyword, first));
@@ -2576,6 +3093,20 @@ module tb_top;
         void'($sscanf(line, "%s %d", keyword, first));
         first_access_exact = first != 0;
       end
+
+      // the gate closes in a cycle without ARVALID, so that no address is withdrawn
+      "arready": begin
+        void'($sscanf(line, "%s %d", keyword, first));
+        if (first == 0) begin
+          do @(negedge clk); while (arvalid);
+          read_address_open = 1'b0;
+          @(posedge clk);
+        end else begin
+          read_address_open <= 1'b1;
+        end
+      end
+      "reset_transfer": check_reset_transfers();
+      "abort_errors": check_abort_errors();
       "clear_errors": begin
         drain();
         quiet_check("the bus error");
@@ -2623,6 +3154,7 @@ module tb_top;
       $fatal(1, "no command list in %s", case_dir);
     end
     jobs.delete();
+    alternates.delete();
     pending.delete();
     case_results.delete();
     clear_mb_bits();
@@ -2967,9 +3499,13 @@ module tb_top;
       end
     end
 
+    idr_rule     = new();
     apb          = new(apb_if);
     apb.idle_min = 0;
     apb.idle_max = 2;
+    if (!$value$plusargs("other_penable=%d", apb.other_pct)) begin
+      apb.other_pct = OTHER_PENABLE_PCT;
+    end
     apb.release_bus();
     ring_base   = addr_t'(32'h4000_0000);
     ring_size   = 65536;
