@@ -110,7 +110,7 @@ shows no other failure.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`, `top.coder`, `top.qp`, `top.rate_accuracy`, `top.cap`, `top.mblimit`, `top.mblimit_events`, `top.mblimit_cap`, `top.width_3840`, `top.outstanding_5`, `top.collide`, `top.write_hold`, `top.write_order`) |
+| RTL stream against the model, top-level cases | bit exact | bit exact on every case | `make test` (`top.basic`, `top.narrow`, `top.errors`, `top.loop`, `top.entropy`, `top.slow`, `top.rate`, `top.perf`, `top.coder`, `top.qp`, `top.rate_accuracy`, `top.cap`, `top.mblimit`, `top.mblimit_events`, `top.mblimit_cap`, `top.width_3840`, `top.outstanding_5`, `top.collide`, `top.write_hold`, `top.write_order`, `top.write_stall`, `top.stop_points`, `top.narrow_rate`, `top.reset_transfer`, `top.abort_errors`, `top.idr_abort` and the `_1920` builds of the last four) |
 | Bits of every macroblock of the RTL, against the model and the limit | equal, at most 3,200 | equal in every top-level case, at most 3,097 on noise at QP 0 to 22 | `make test` (`top.mblimit` and every other top-level variant) |
 | Model stream decoded by ffmpeg, 320 runs | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.default`) |
 | Rate-controlled model streams decoded by ffmpeg | byte exact, deblocking off | byte exact | `make test` (`model_ffmpeg.target`) |
