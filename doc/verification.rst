@@ -2311,9 +2311,10 @@ and runs these steps for each unit in its folder under ``build/gls/``:
    the unit.
 #. The unit testbench is built with Verilator as ``make test`` builds it, together with the
    recorder ``dv/gls/gls_probe.sv``, which is bound to the unit and writes the value of every
-   input and output port just before each rising clock edge. One variant of the test is run,
-   and it must pass. The recorder keeps the number of cycles given for the unit in
-   ``dv/bin/gls``, or the whole case where that number is 0 (``GLS_CYCLES`` overrides it).
+   input and output port just before each rising clock edge. One variant of the test is run
+   (for ``alr_top`` only the case ``single`` of ``top.basic``), and it must pass. The recorder
+   keeps the number of cycles given for the unit in ``dv/bin/gls``, or the whole case where that
+   number is 0 (``GLS_CYCLES`` overrides it).
 #. The netlist runs in Icarus with the cell models ``*RVT*.v`` and ``empty.v`` of the ASAP7
    platform and the memory models of ``dv/gls/fakeram.v``. ``dv/gls/gls_replay.sv`` applies the
    recorded inputs at each falling edge and compares the outputs just before the next rising
@@ -2354,10 +2355,14 @@ models of these replays (``dv/gls/gls_seeded.v``) replace the platform's flops w
 start from a random value, and the memory models fill every word at random. Wider outputs
 without a valid are not compared there, because the RTL started from other random contents. A
 register that is read before it is written gives values that differ from the RTL's own random
-start, so it still fails the unit. The cell models give X at the output of a cell whose inputs
-carry an X bit and its inverse even where the two cancel, and a comparator built from such
-cells can give X for an X input bit even where a known higher bit decides.
-`X pessimism in alr_nal`_ and `X pessimism in alr_chroma`_ show where each happens.
+start, so it still fails the unit. This was tried once on an earlier ``alr_nal`` netlist, in
+which the bin count of the picture (``frame_bins_r``) had no reset. With the input of the buffer
+that carries ``first_in_frame_r`` to its adders tied low, so that the first slice of a picture
+also added the old contents, the replay with seed 1 of the first 10,000 cycles of ``nal.stall``
+differed from the RTL in 247,853 compared bits from cycle 145 and failed. The cell models give X
+at the output of a cell whose inputs carry an X bit and its inverse even where the two cancel,
+and a comparator built from such cells can give X for an X input bit even where a known higher
+bit decides (see `X pessimism in alr_chroma`_).
 
 A testbench that holds a second copy of the unit, one on a gated clock and one on the free
 clock (``tb_nal``, ``tb_nbr``, ``tb_fetch``, ``tb_cd``, ``tb_se`` and ``tb_chroma``), also binds
@@ -2382,10 +2387,13 @@ a step runs past ``GLS_TIMEOUT`` (3,600 s by default). A unit name without a set
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Results of ``make gls`` at this revision. The netlists of ``alr_fd``, ``alr_se``, ``alr_rec``
-and ``alr_cabac`` were synthesized from the present RTL for these runs, and those of the other
-units after the last change to their RTL, except that of ``alr_nal`` (see `Not simulated`_). A
-run of fewer cycles than its case replays the first cycles of the case, through reset.
+Results of ``make gls`` at this revision. The netlists of ``alr_regs``, ``alr_nal``,
+``alr_fetch`` and ``alr_cabac`` were synthesized from the present RTL for these runs, and these
+four units were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
+``alr_nal`` and ``alr_fetch`` were run over their whole case with ``GLS_CYCLES=0``. The rows of
+the other units come from earlier runs, whose netlists were synthesized from RTL that has not
+changed since in anything synthesis reads. A run of fewer cycles than its case replays the first
+cycles of the case, through reset.
 ``alr_cd``, ``alr_fd``, ``alr_se``, ``alr_rec`` and ``alr_cabac`` are recorded on their gated
 clock, so their cycles are edges of that clock. In every unit below, the first clock edge, which
 falls inside reset, makes every control output known, and every control output stays known and
@@ -2402,12 +2410,12 @@ X with every control output known.
      - Cycles replayed
      - Result
    * - ``alr_regs``
-     - 19,426
+     - 19,466
      - ``regs.max_width_7680``
-     - 33,999, the whole case
-     - Pass. 1,214 of 1,248 output bits X before the first edge. No mismatch in 2,253 cycles
+     - 35,302, the whole case
+     - Pass. 1,214 of 1,248 output bits X before the first edge. No mismatch in 2,262 cycles
        with ``o_start_valid`` high. 2,221 cycles have X bits on a wider output without a valid
-       of its own.
+       of its own. Both replays from random contents pass too.
    * - ``alr_rc``
      - 22,481
      - ``rc.default``
@@ -2423,20 +2431,20 @@ X with every control output known.
        1,566 cycles with the read data valid of ``alr_cd``, ``alr_chroma`` and ``alr_fd``
        high, which include every read after the flushes and resets of the test.
    * - ``alr_fetch``
-     - 21,794 (24 memory macros)
+     - 21,690 (24 memory macros)
      - ``fetch.w1920``
-     - 10,000 of 303,566
-     - Pass. 442 of 471 output bits X before the first edge. No mismatch in 891 read requests,
-       24 row transfers and 5,840 cycles with row buffer read data.
+     - 303,566, the whole case
+     - Pass. 442 of 471 output bits X before the first edge. No mismatch and no unknown payload
+       in 20,074 read requests, 295 row transfers and 411,600 cycles with row buffer read data,
+       across one flush and one reset under traffic. Both replays from random contents pass
+       too.
    * - ``alr_nal``
-     - 31,675
+     - 31,875
      - ``nal.stall``
-     - 40,000 of 471,273
-     - Pass. 341 of 362 output bits X before the first edge. No mismatch. From cycle 7,731 to
-       cycle 25,992 bits of ``o_cap`` are X in 15,553 of the 33,510 cycles with
-       ``o_cap_valid`` high (see `X pessimism in alr_nal`_). Both replays from random contents
-       have every control and payload bit known and equal to the RTL in all 39,996 compared
-       cycles, 12,473 ``o_cap`` transfers and 170 write beats among them.
+     - 491,176, the whole case
+     - Pass. 341 of 362 output bits X before the first edge. No mismatch and no unknown payload
+       in 142,384 ``o_cap`` transfers, 504 write bursts with 7,132 data beats and 50 frame
+       reports, across five flushes and two resets. Both replays from random contents pass too.
    * - ``alr_cd``
      - 84,913
      - ``cd.default``
@@ -2445,11 +2453,12 @@ X with every control output known.
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 148,448 (8 memory macros)
+     - 147,788 (8 memory macros)
      - ``cabac.stall``
-     - 21,102, the whole case
+     - 21,057, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown
-       payload in 5,775 output transfers, 48 bit counts and 56 verdicts.
+       payload in 5,744 output transfers, 47 bit counts and 55 verdicts. Both replays from
+       random contents pass too.
    * - ``alr_chroma``
      - 209,921
      - ``chroma.default``
@@ -2484,8 +2493,10 @@ X with every control output known.
        from random contents have every control and payload bit known and equal to the RTL in
        all 396 compared cycles.
 
-Icarus run time and peak memory of the replays above, measured while other builds and layouts
-kept the machine's eight cores at a load of 8 to 25:
+Icarus run time and peak memory of the replays above. The rows of ``alr_regs``, ``alr_nal``,
+``alr_fetch`` and ``alr_cabac`` were measured at a load of 4 to 13 on the machine's eight cores,
+beside a whole-design synthesis, and the others while other builds and layouts kept the load at
+8 to 25.
 
 .. list-table::
    :header-rows: 1
@@ -2498,11 +2509,11 @@ kept the machine's eight cores at a load of 8 to 25:
      - Memory
      - Replay rate
    * - ``alr_regs``
-     - 4 s
-     - 2 s
-     - 575 s
+     - 1 s
+     - 1 s
+     - 100 s
      - 76 MB
-     - 59 cycles/s
+     - 353 cycles/s, and 73 s for each replay from random contents with 85 MB
    * - ``alr_rc``
      - 3 s
      - 2 s
@@ -2516,17 +2527,17 @@ kept the machine's eight cores at a load of 8 to 25:
      - 20 MB
      - 412 cycles/s
    * - ``alr_fetch``
-     - 5 s
-     - 3 s
-     - 194 s
+     - 1 s
+     - 1 s
+     - 1,122 s
      - 82 MB
-     - 52 cycles/s
+     - 271 cycles/s, and 887 s and 929 s with 91 MB for the two replays from random contents
    * - ``alr_nal``
-     - 3 s
      - 2 s
-     - 243 s
+     - 1 s
+     - 881 s
      - 114 MB
-     - 165 cycles/s, and 110 s and 125 s with 133 MB for the two replays from random contents
+     - 558 cycles/s, and 674 s and 671 s with 134 MB for the two replays from random contents
    * - ``alr_cd``
      - 10 s
      - 7 s
@@ -2534,11 +2545,11 @@ kept the machine's eight cores at a load of 8 to 25:
      - 310 MB
      - 9.9 cycles/s
    * - ``alr_cabac``
-     - 42 s
-     - 22 s
-     - 1,756 s
-     - 520 MB
-     - 12 cycles/s
+     - 9 s
+     - 7 s
+     - 441 s
+     - 518 MB
+     - 48 cycles/s, and 279 s and 286 s with 575 MB for the two replays from random contents
    * - ``alr_chroma``
      - 38 s
      - 27 s
@@ -2563,36 +2574,6 @@ kept the machine's eight cores at a load of 8 to 25:
      - 142 s
      - 1,941 MB
      - 2.8 cycles/s, and 192 s and 197 s with 2,069 MB for the two replays from random contents
-
-X pessimism in alr_nal
-~~~~~~~~~~~~~~~~~~~~~~
-
-The bin count of the picture so far (``frame_bins_r`` in ``alr_nal``) has no reset. It is
-loaded at each slice end with the slice's bin count, plus its own value unless the slice is
-the first of its picture, so the RTL never uses a value from before the first slice end of a
-picture. The netlist builds the next value of some of its bits from the old bit and from its
-inverse on two paths that meet again in one cell. For bit 7 that cell is an ``AO22x1``, fed by
-the bit through buffers on one input and through an ``INVx1`` and an ``AO21x1`` on another.
-While the first slice of a picture is loaded the result does not depend on the old bit, but the
-cell models give X as long as the old bit is X.
-
-In ``nal.stall`` the first slice ends in cycle 143 and leaves bits 5, 7 and 9 of
-``frame_bins_r`` X. The first slice of the next picture ends in cycle 7,705 and leaves bit 7 X.
-``mark_bins_r`` adds ``frame_bins_r`` only in a slice that is not the first of its picture, and
-the first macroblock mark of such a slice is taken in cycle 7,728. From cycle 7,731 bits of
-``o_cap`` (bits 7 and up of the count ``excess``) are X while ``o_cap_valid`` is high. The later
-slice ends of that picture add the X to more bits of ``frame_bins_r``, bits 7 to 12 by cycle
-25,990. The first slice of the picture after it ends in cycle 26,063 and leaves ``frame_bins_r``
-known, and the last X on ``o_cap`` is in cycle 25,992. Over the 40,000 cycles replayed, bits 7
-to 39 of ``o_cap`` are X in 15,553 cycles while ``o_cap_valid`` is high. Both replays from
-random contents give every bit of ``o_cap`` known and equal to the RTL in every cycle in which
-``o_cap_valid`` is high.
-
-The replays from random contents were also run on a copy of this netlist in which the input of
-the buffer that carries ``first_in_frame_r`` to the adders is tied low, so that the first slice
-of a picture also adds the old contents of ``frame_bins_r``. The replay with seed 1 of the
-first 10,000 cycles then differs from the RTL in 247,853 compared bits from cycle 145 and
-fails.
 
 X pessimism in alr_chroma
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2624,22 +2605,23 @@ register that is read before it is written reaches them.
 Not simulated
 ~~~~~~~~~~~~~
 
-``alr_top`` has not been simulated at gate level. It is run with
-``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>``, which takes the netlist of a finished
-``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 and replays the first
-400 cycles of ``top.basic``. No whole-design netlist was produced at this revision, so the
-requirement that the synthesized netlist leaves reset with every control output known is met
-only for the units run above, one case each, and the requirement that it passes a top-level
-test is not met.
+``alr_top`` has not been simulated at gate level. ``make gls GLS_UNITS=top
+GLS_SYNTH_TOP=<folder>`` takes the netlist of a finished ``make synth`` of ``alr_top`` at
+MAX_WIDTH 7680 and READ_OUTSTANDING 8. It runs the case ``single`` of ``top.basic`` alone in the
+RTL and replays its first 6,000 cycles, which hold the reset, the register writes and the whole
+first frame (64x64 at QP 22) up to its interrupt and report. No netlist of the whole present RTL
+has been replayed, so the requirement that the synthesized netlist passes a top-level test is not
+met, and the requirement that it leaves reset with every control output known is met only for
+the units above, one case each.
 
-The ``alr_nal`` row was run on the RTL before the write data queue of ``alr_nal_axi``, in which
-a burst joins the queue when it is issued. Its netlist has not been synthesized again, so the
-present ``alr_nal`` has no gate-level run.
+Three replays stop before the end of their case, because Icarus ran these netlists at 1.8 to 9.9
+cycles a second. At the rates in the table above the whole case would take about 80 minutes for
+``alr_cd`` (47,458 cycles), 2 hours for ``alr_rec`` (18,613) and 20 hours for ``alr_se``
+(127,915). A whole-case replay of ``cd.default`` was started at the lowest scheduling priority
+and stopped after about 70 minutes without a verdict, because the load on the machine left it
+too little time to finish. Without ``GLS_CYCLES=0``, ``make gls`` replays the first 10,000 cycles
+of ``fetch.w1920`` and the first 40,000 of ``nal.stall``, and both passed on the netlists above.
 
-Five replays stop before the end of their case, because Icarus runs these netlists at 1.8 to
-52 cycles a second here. At the rates in the table above the whole case would take about 97
-minutes for ``alr_fetch`` (303,566 cycles), 80 minutes for ``alr_cd`` (47,458), 48 minutes for
-``alr_nal`` (471,273), 2 hours for ``alr_rec`` (18,613) and 20 hours for ``alr_se`` (127,915).
-Whole-case replays of ``fetch.w1920`` and ``cd.default`` were started at the lowest scheduling
-priority and stopped after about 70 minutes without a verdict, because the load on the machine
-left them too little time to finish.
+``alr_rc``, ``alr_nbr``, ``alr_cd``, ``alr_chroma``, ``alr_fd``, ``alr_se`` and ``alr_rec`` were
+not run again at this revision. ``alr_rc``, ``alr_nbr``, ``alr_cd``, ``alr_fd`` and ``alr_se``
+passed from X and have not been replayed from random contents.
