@@ -309,20 +309,18 @@ its reason.
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch`
   at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
-  `alr_nal` and `alr_fetch` netlists predate the change of their input paths to `o_busy`, and
-  the `alr_nal` netlist also the write data queue, so the present `alr_nal` has no gate-level
-  run. Replays cut short: `alr_fetch` 10,000 of 303,566 cycles, `alr_cd` 10,000 of 47,458,
-  `alr_nal` 40,000 of 471,273, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole
-  cases would take about 97 min, 80 min, 48 min, 20 h and 2 h). `alr_nal`, `alr_chroma` and
-  `alr_rec` pass only through the replays from random flop contents. From X, `o_cap[39:7]` of
-  `alr_nal` is unknown in 15,553 cycles with its valid high, because `frame_bins_r` had no reset
-  in that netlist (it has one now). Four data outputs of `alr_chroma` are unknown in 68 such
-  cycles through comparator pessimism on the SAD of an unavailable plane mode. The four data
-  outputs of `alr_rec` are unknown in 309 of 396 cycles with their valid high, from an X that
-  starts in `alr_rec_fwd`, and the cell that lets it through was not traced. `alr_rec` loads the
-  written tag of `o_done` from an entry without reset on every commit-only report, which only
-  reports with `written` set are read for, so that word is not fully defined while its valid is
-  high. `alr_top` was not simulated at gate level, so the top-level gate-level test of the
+  netlists of `alr_regs`, `alr_nal`, `alr_fetch` and `alr_cabac` are of the present RTL. From X
+  none of these four has a payload output unknown while its valid is high, and each also passes
+  from random flop contents, `alr_nal` and `alr_fetch` over their whole cases. Replays cut short:
+  `alr_cd` 10,000 of 47,458 cycles, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole
+  cases would take about 80 min, 20 h and 2 h). `alr_chroma` and `alr_rec` pass only through the
+  replays from random flop contents. Four data outputs of `alr_chroma` are unknown in 68 cycles
+  with their valid high through comparator pessimism on the SAD of an unavailable plane mode. The
+  four data outputs of `alr_rec` are unknown in 309 of 396 such cycles, from an X that starts in
+  `alr_rec_fwd`, and the cell that lets it through was not traced. `alr_rec` loads the written
+  tag of `o_done` from an entry without reset on every commit-only report, which only reports
+  with `written` set are read for, so that word is not fully defined while its valid is high.
+  `alr_top` was not simulated at gate level, so the top-level gate-level test of the
   requirements is not done.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
