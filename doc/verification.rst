@@ -2605,14 +2605,23 @@ register that is read before it is written reaches them.
 Not simulated
 ~~~~~~~~~~~~~
 
-``alr_top`` has not been simulated at gate level. ``make gls GLS_UNITS=top
-GLS_SYNTH_TOP=<folder>`` takes the netlist of a finished ``make synth`` of ``alr_top`` at
-MAX_WIDTH 7680 and READ_OUTSTANDING 8. It runs the case ``single`` of ``top.basic`` alone in the
-RTL and replays its first 6,000 cycles, which hold the reset, the register writes and the whole
-first frame (64x64 at QP 22) up to its interrupt and report. No netlist of the whole present RTL
-has been replayed, so the requirement that the synthesized netlist passes a top-level test is not
-met, and the requirement that it leaves reset with every control output known is met only for
-the units above, one case each.
+``alr_top`` has not been simulated at gate level, because Icarus cannot compile its netlist on
+this machine. ``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>`` takes the netlist of a finished
+``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8. It runs the case
+``single`` of ``top.basic`` alone in the RTL and replays its first 6,000 cycles, which hold the
+reset, the register writes and the whole first frame (64x64 at QP 22) up to its interrupt and
+report. With the netlist of the present RTL (1,772,734 cells and 108 memory macros) the RTL run
+passed and recorded its vectors, and the Icarus compiler stopped with ``std::bad_alloc`` under
+an address-space limit of 12 GiB (``prlimit --as``). Under a limit of 16 GiB it stopped the same
+way after 99 s with a peak resident size of 16.0 GB. The compiler needs 1.50 GB for the
+147,788 cells of ``alr_cabac``, about 10 KB a cell, which gives about 18 GB for the whole
+design, and the replay itself would need about 6.4 GB at the 3.5 KB a cell of ``alr_cabac``.
+At the replay rates in the table above the 6,000 cycles would take from about 20 minutes, with
+each unit weighted by its clock-enable duty over the case in the RTL (``alr_se`` 26%,
+``alr_cabac`` 27%, the others 1% to 12%), to about 2.4 hours with every unit at its own rate in
+every cycle. The requirement that the synthesized netlist passes a top-level test is therefore
+not met, and the requirement that it leaves reset from X with every control output known is met
+only for the units above, one case each.
 
 Three replays stop before the end of their case, because Icarus ran these netlists at 1.8 to 9.9
 cycles a second. At the rates in the table above the whole case would take about 80 minutes for

@@ -321,7 +321,9 @@ its reason.
   tag of `o_done` from an entry without reset on every commit-only report, which only reports
   with `written` set are read for, so that word is not fully defined while its valid is high.
   `alr_top` was not simulated at gate level, so the top-level gate-level test of the
-  requirements is not done.
+  requirements is not done. The Icarus compiler needs about 18 GB for the 1.77 million cells of
+  the whole-design netlist (it stopped at 16 GB), above the 12 GiB one job may take on the
+  shared build machine.
 - `make coverage` runs outside CI, because it takes 1 h 42 min at `JOBS=3` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). It was last run on 2026-12-21, before the changes of
   `alr_nal_beat`, `alr_nal_hdr`, `alr_fetch_axi` and `alr_fetch_ctl` that shortened their input
