@@ -102,38 +102,26 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was last run on the RTL
-with the restarting loop, the macroblock size limit, the coder's first-group snapshot, the write
-data queue of ``alr_nal_axi`` and the wider hold pointers of ``alr_cabac_hold``. It predates
-three later changes: the input paths of ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl``
-to ``o_busy`` were shortened, the abort of ``alr_nal_beat`` moved from its ready to its take, and
-the idle flags of the
-units were registered in front of STATUS.BUSY in ``alr_regs`` (below). The memory of the flow
-was capped at 16 GB by ``prlimit --as`` and the run was at nice level 5 on the shared eight-core
-machine under a load of 10 to 20. Synthesis took 2 hours 9 minutes, most of it the mapping by
-ABC, which handles the kept modules one at a time, and the timing report a few minutes. The peak
-memory was not recorded (about 5.5 GB seen during the mapping).
+``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was run on the present
+RTL. The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run was at nice
+level 5 on the shared eight-core machine under a load of 6 to 12. Synthesis took 1 hour 9
+minutes, 76% of it in the mapping by ABC, which handles the kept modules one at a time, with a
+peak of 5.8 GB. The timing report took 2 minutes.
 
 ======================================= ==============================
 Figure                                  Value
 ======================================= ==============================
-Cells, macros included                  1,772,047
-Area                                    364,835 µm²
+Cells, macros included                  1,772,734
+Area                                    364,977 µm²
 ``fakeram_256x128``                     98
 ``fakeram7_256x32``                     10
 Clock gates (``ICGx1_ASAP7_75t_R``)     10
 ======================================= ==============================
 
-One endpoint misses the period. The output ``o_prdata[13]`` has -63.4 ps. Bit 13 of STATUS is
-BUSY, which the read multiplexer of ``alr_regs`` formed from the idle flags of the units, and
-the idle flag of ``alr_cabac`` comes from the descriptor state of its emit stage
-(``u_cabac/u_emit/desc_final_r[0]``) through an AND of five terms. With 30% of the period as
-the output delay, the path arrives at 1,336.6 ps against 1,273.2 ps. ``alr_regs`` now registers
-the AND of the idle flags before the status read, so the read data leaves from registers of
-``alr_regs`` only. A unit leaves idle only for a job that is already pending, so the cycle of
-delay never shows BUSY low while work is in the block. The whole design has not been
-synthesized again since this change (``alr_regs`` alone, see Units alone). Every other
-endpoint meets the period, and the next worst is +21.0 ps in ``alr_rec``.
+Every endpoint meets the period. The worst path has +69.9 ps and runs in ``alr_rec`` from the
+quadrant select of an injected block into the dequantizer. The hold slack before the clock tree
+is built is -16.6 ps at worst, on a path from an input port with 20 ps of minimum delay, and is
+not judged (see Not run).
 
 For a unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``,
 ``alr_nbr`` and ``alr_se``), the report lists its kept submodules, and the table gives the worst
@@ -143,49 +131,41 @@ of them.
 Unit           Worst setup  Worst path
                slack (ps)
 ============== ============ ===================================================================
-``alr_top``    -63.4        ``u_cabac/u_emit/desc_final_r[0]`` to the output ``o_prdata[13]``
-``alr_rec``    +21.0        ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/o_deq[179]``
-``alr_fd``     +47.8        ``u_rec/meta_r[1349]`` to ``u_fd/o_blk[541]``
-``alr_chroma`` +95.7        ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
-``alr_regs``   +129.6       ``i_pwdata[0]`` to ``u_regs/value_ok_r``
-``alr_cabac``  +193.3       stage 2 range loop, ``u_hpc.u_range`` lane 0 ``unit_in[6]`` to
+``alr_rec``    +69.9        ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/o_deq[413]``
+``alr_regs``   +118.1       ``i_pwdata[1]`` to ``u_regs/value_ok_r``
+``alr_cabac``  +127.4       stage 2 range loop, ``u_hpc.u_range`` lane 0 ``unit_in[6]`` to
                             ``unit_in[7]``
-``alr_se``     +240.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_se``     +159.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_chroma`` +189.0       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
 ``alr_fetch``  +289.8       ``u_fetch.u_rowbuf/s2_valid_r[0]`` to a row buffer macro address
-``alr_cd``     +471.8       to ``u_cd.u_load/request_line_r[3]``
-``alr_rc``     +488.8       ``u_cabac/u_emit/desc_final_r[0]`` to ``u_rc/row_sum_r[31]``
-``alr_nal``    +687.4       ``u_cabac/u_hold`` to ``u_nal/mbs_term_r[23]``
-``alr_nbr``    +761.6       to ``u_nbr.u_luma/u_ram/read_bank_r``
+``alr_fd``     +343.7       ``u_fd/u_ref/valid_r[1]`` to ``u_fd/u_satd/row1_r``
+``alr_top``    +411.8       ``u_regs/size_mbs_r[6]`` to the output ``o_pslverr``
+``alr_rc``     +416.6       ``u_cabac/u_emit/desc_final_r[0]`` to ``u_rc/row_sum_r[31]``
+``alr_cd``     +642.7       to ``u_cd.u_load/request_line_r[2]``
+``alr_nbr``    +680.0       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
+``alr_nal``    +712.1       ``u_cabac/u_hold`` to ``u_nal/mbs_term_r[23]``
 ============== ============ ===================================================================
 
 The clock gates sit in ``alr_top`` itself. A second OpenSTA run on the same netlist, which
-sorted the slack of every endpoint into gate enable pins and ports, gives +334.6 ps at the worst
-gate enable (``g_gate[5]``), so every path into a gate
-enable, from one unit's valid or ready into another unit's gate included, meets the period with
-at least that slack. The worst output after ``o_prdata[13]`` is ``o_pslverr`` at +269.2 ps.
+read the slack of every gate enable pin and every output port, gives +539.3 ps at the worst gate
+enable (``g_gate[5]``), so every path into a gate enable, from one unit's valid or ready into
+another unit's gate included, meets the period with at least that slack. The worst output is
+``o_pslverr`` (+411.8 ps) and the next ``o_prdata[15]`` (+702.4 ps).
 
 ==== ============ ================================================ ==============================================
 Rank Slack (ps)   Startpoint                                       Endpoint
 ==== ============ ================================================ ==============================================
-1    -63.4        ``u_cabac/u_emit/desc_final_r[0]``                the output ``o_prdata[13]``
-2    +21.0        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[179]``
-3    +25.6        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[575]``
-4    +34.1        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[573]``
-5    +47.8        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[541]``
-6    +47.8        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[542]``
-7    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[576]``
-8    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[577]``
-9    +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[584]``
-10   +48.0        ``u_rec/meta_r[1349]``                            ``u_fd/o_blk[585]``
+1    +69.9        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[413]``
+2    +73.1        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[1150]``
+3    +74.9        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[1151]``
+4    +78.0        ``u_rec/u_inv/row_out_r[0][264]``                 ``u_rec/u_inv/col_out_r[1][285]``
+5    +94.4        ``u_rec/u_inv/row_out_r[0][264]``                 ``u_rec/u_inv/col_out_r[1][310]``
+6    +94.5        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[412]``
+7    +97.0        ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[593]``
+8    +97.7        ``u_rec/u_inv/row_out_r[1][731]``                 ``u_rec/u_inv/col_out_r[0][675]``
+9    +100.8       ``u_rec/inject_quad_r[0]``                        ``u_rec/u_dequant/o_deq[1061]``
+10   +102.7       ``u_rec/u_inv/row_out_r[1][755]``                 ``u_rec/u_inv/col_out_r[0][467]``
 ==== ============ ================================================ ==============================================
-
-The run before it, on the RTL before the macroblock size limit, met the period with +141.0 ps in
-the stage 2 range loop of ``alr_cabac`` (1,651,791 cells, 346,679 µm²).
-An earlier run, on the RTL before the byte cap, met the period with +108.4 ps in
-``alr_chroma``.
-The earlier run, on the RTL before the interlaced loop, missed the period by 74.5 ps in the
-quantizer and dequantizer scale selects of ``alr_rec``. The QP split ahead of the multiply fixed
-those paths.
 
 Memories
 --------
@@ -607,17 +587,13 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - not measured in this run
      - Not attempted
    * - ``alr_top``
-     - 1,651,791
+     - 1,772,734
      - Exceeds this machine (about 60,000 cells take 18 GB). The count is from the whole-design
-       run above, before the macroblock size limit.
+       run above.
 
 Not run
 -------
 
-* The whole design has not been synthesized since the idle flags were registered in front of
-  STATUS.BUSY in ``alr_regs``, the input paths of ``alr_nal_hdr``, ``alr_fetch_axi`` and
-  ``alr_fetch_ctl`` to ``o_busy`` were shortened and the abort of ``alr_nal_beat`` moved to its take (about 2 hours 10
-  minutes a run).
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.

@@ -146,13 +146,11 @@ QP 12, 22, 27, 37 and 51.
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-run was made on the RTL before the input paths of `alr_nal` and `alr_fetch` to `o_busy` were shortened
-and before `alr_regs` registered the idle flags behind STATUS.BUSY, and the unit rows name the
-state of the RTL they were taken on.
+row is the present RTL, and the unit rows name the state of the RTL they were taken on.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,047 cells, 108 macros | -63.4 ps on one endpoint, `o_prdata[13]` (STATUS.BUSY); every other endpoint meets, next worst +21.0 ps in `alr_rec` | `make synth` |
+| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,734 cells, 108 macros | +69.9 ps, in `alr_rec` | `make synth` |
 | `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
@@ -273,13 +271,6 @@ its reason.
   limited by the source reads, at 114 to 121 cycles per macroblock with the latency of the
   test's AXI memory, because three bursts in flight cannot cover it. The default build reads
   with eight.
-- The whole design (`make synth`, 2 hours 9 minutes) misses the period on one endpoint, the
-  output `o_prdata[13]`, by 63.4 ps. STATUS.BUSY was formed from the idle flags of the units in
-  the read multiplexer, and the idle flag of `alr_cabac` comes from its emit stage. `alr_regs`
-  now registers those flags before the read, which removes the path, but the whole design has
-  not been synthesized again since (nor since the changes of the `o_busy` paths of `alr_nal` and
-  `alr_fetch`). Every other endpoint meets, with +21.0 ps in `alr_rec` the next worst and
-  +334.6 ps at the worst clock gate enable.
 - `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc`, for `alr_nbr` in its second
   attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers) and for
   `alr_regs` on the present RTL, with the figures of the layout table above. `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
