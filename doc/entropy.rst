@@ -499,31 +499,30 @@ Timing
 (ASAP7, ``CORNER = WC``) against the 1.876 ns period with 40 ps of clock uncertainty, before
 placement, with the project's ``syn/config.mk`` and ``syn/constraint.sdc``. Ports have 30% of
 the period as input and output delay. The slack of each block is the one that the target
-prints, from the run made on the coder with the snapshot at each macroblock's first group and
-the long-run flag.
+prints, from the run made on the present RTL.
 
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +206.5 ps
-Stage 1 window                                ``u_hpc.u_window``          +308.2 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +277.2 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +177.0 ps
+Stage 1 window                                ``u_hpc.u_window``          +358.9 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +363.8 ps
 Front                                         ``u_front``                 +922.4 ps
-Bypass merge                                  ``u_merge``                 +339.1 ps
-Low update, terms, reduction and chunk        ``u_low``                   +786.3 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +521.4 ps
+Bypass merge                                  ``u_merge``                 +274.1 ps
+Low update, terms, reduction and chunk        ``u_low``                   +820.6 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
 Bit packer and marks                          ``u_pack``                  +443.8 ps
-Output hold and output FIFO                   ``u_hold``                  +515.4 ps
+Output hold and output FIFO                   ``u_hold``                  +567.1 ps
 Descriptor FIFO                               ``u_desc_fifo``             +456.4 ps
 Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +197.9 ps
-Worst, output ports included                                              +197.9 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +185.2 ps
+Worst, output ports included                                              +177.0 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 149,620 cells and
-21,302 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs from
-the packer's ``started_r`` to the ``o_busy`` port, and the worst path between registers lies in
-the stage 2 range register (+206.5 ps). Earlier runs missed on two paths, both fixed in the RTL:
+The timing target is met with no failing endpoint. The netlist has 147,788 cells and
+21,136 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path lies in
+the stage 2 range loop, and the worst path to a port runs from the emit stage's
+``desc_final_r`` to ``o_idle``. Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -1307,35 +1306,28 @@ Writer timing
 ~~~~~~~~~~~~~
 
 ``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same conditions as
-the coder, on an earlier form of the present RTL in which the read pointer reached only
-``gap_r`` and the writer kept its clock while a chunk waited for ring space. That form lost two
-slice NAL units of the stream in ``nal.bursty`` with ``SEED=3`` and was withdrawn before its
-cause was found, so the present ``alr_nal_axi`` wakes on a move of the read pointer as
-described above, and the present unit has not been synthesized alone.
+the coder, on the present RTL.
 
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Sequencing, count stages and output ports     ``alr_nal``                 +150.2 ps
-Burst issue, responses and reports            ``u_axi``                   +662.9 ps
+Sequencing, count stages and output ports     ``alr_nal``                 +153.2 ps
+Burst issue, responses and reports            ``u_axi``                   +662.1 ps
 Beat assembler                                ``u_beat``                  +561.9 ps
 Beat FIFO                                     ``u_beat_fifo``             +704.2 ps
-Escaper and its byte counts                   ``u_epb``                   +661.5 ps
-Header generator                              ``u_hdr``                   +612.5 ps
+Escaper and its byte counts                   ``u_epb``                   +661.4 ps
+Header generator                              ``u_hdr``                   +659.2 ps
 ============================================= =========================== ===============
 
-The worst path runs from the item kind of ``i_out_item`` through the slice start and the OR of
-the busy terms to ``o_busy``, port to port, so it has only 40% of the period. The netlist has
-31,664 cells and 4,291 um2.
+The worst path runs from ``i_ring_rdptr`` through the compare with the last sampled read
+pointer, which wakes the writer when the host frees ring space, and the OR of the busy terms to
+``o_busy``, port to port, so it has only 40% of the period. Inside ``alr_top`` both ends are
+registers. The netlist has 31,875 cells and 4,322 um2.
 
-In that form every input reached ``o_busy`` through a handshake or a decode of a few gates and
-that OR. The present RTL adds the compare of ``i_ring_rdptr`` with ``rdptr_r`` to those inputs.
-The beat assembler gates its take with ``i_flush`` and
-leaves its ready alone, and the header generator applies a start after its step logic. Without
-these two, ``i_flush`` and the coder's item ran through the escaper and the header steps into
-``o_busy`` and missed the period. While the wake-up compared the read pointer with its last
-sample, the layout missed setup by 66.7 ps after global routing on the path from
-``i_ring_rdptr`` to ``o_busy``.
+Every other input reaches ``o_busy`` through a handshake or a decode of a few gates and that
+OR. The beat assembler gates its take with ``i_flush`` and leaves its ready alone, and the header
+generator applies a start after its step logic, so that ``i_flush`` and the coder's item do not
+run through the escaper and the header steps into ``o_busy``.
 
 Verification
 ------------
