@@ -1155,7 +1155,8 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``top.coder`` (slice_reset)
      - Reset and abort checks, stream check of the frame after each
    * - Read and write errors
-     - ``top.errors`` (bus_errors), ``regs``
+     - ``top.errors`` (bus_errors), ``regs``, ``fetch.ro8``, ``fetch.ro4``, ``fetch.ro2``,
+       ``nal.stall``, ``nal.bursty``
      - Abort and error checks
    * - Read and write error responses during an abort, started by CTRL.ABORT or by the first
        error of the frame
