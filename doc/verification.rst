@@ -2186,8 +2186,10 @@ The script fails in each of these cases:
 * A unit is below 90% of its lines or of its branches.
 * A bin that no test hits is not listed in ``dv/coverage/exclusions.txt``, or a listed bin is
   hit or does not exist.
-* A variant folder has no database, or its run log shows no pass and the variant is not in
-  ``dv/known_failures.txt``.
+* A variant folder has no database, or its run log shows no pass and the variant is not excused
+  as a known failure. The script judges the log with the functions of ``dv/bin/run_tests``, so
+  the rule is that of `Known failures`_. The exit code of the simulation is not kept in the
+  folder, so a later ``--report`` cannot check it, and only the run itself fails on it.
 * A line of a database or of the exclusion list cannot be read. Each database is read before it
   is merged, because ``verilator_coverage`` skips lines that it cannot read.
 * No database was written at all.
