@@ -2289,17 +2289,49 @@ from ``get_coverage()``.
 Figures
 ~~~~~~~
 
-The figures below were measured on 2026-12-21 by ``make coverage JOBS=3``, on the RTL before
-the changes of ``alr_nal_beat``, ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl`` that
-shortened their input paths to ``o_busy``, before the error outputs of ``alr_fetch_axi`` and
-``alr_nal_axi`` followed every error response, and without the variants ``cabac.hold_full``
-and ``top.write_stall``, which were added after the run. ``top.stop_points`` was written after
-that run had started. A
-later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script
-merged it with the 53 databases of the first run. Every variant of the unit
-tests that compile RTL ran, and so did every top-level variant except ``top.targets``. In that
-run the variant stopped on an error exit before Verilator wrote its database, and the script
-printed it as not measured. It runs the same frames as ``top.perf``.
+The figures below were measured on 2026-12-22 by ``make coverage JOBS=3`` at commit
+``31dc016``, and the run failed. Of the 68 variants that compile RTL, ten stopped at their first
+error and wrote no database, so their lines, branches and bins are missing from the figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Variant
+     - First error
+   * - ``top.basic``
+     - Job ``after_abort`` of case ``wide``: stream byte 27 is 0x84, the model's 0x82
+   * - ``top.errors``
+     - Job ``after_abort_1`` of case ``decision``: stream byte 26 is 0x84, the model's 0x82
+   * - ``top.coder``
+     - Job ``after_abort`` of case ``slice_reset``: 965 bytes reported, 960 from the model
+   * - ``top.mblimit_events``
+     - Job ``full_after_abort``: stream byte 26 is 0x84, the model's 0x82
+   * - ``top.outstanding_5``
+     - Job ``after_abort`` of case ``width_5760``: 642 bytes reported, 641 from the model
+   * - ``top.stop_points``
+     - Job ``after_abort_20``: stream byte 25 is 0x84, the model's 0x82
+   * - ``lockstep.default_1``
+     - Job ``j14``, the first after an abort: 274 bytes reported, 273 from the model
+   * - ``lockstep.default_2``
+     - Job ``j14``, the first after an abort: 1,168 bytes reported, 1,167 from the model
+   * - ``lockstep.narrow_8``
+     - Job ``j14``, the first after an abort: 67 bytes reported, 66 from the model
+   * - ``top.collide``
+     - A clear of the ERROR bit whose transfer ends one edge after a read error sets the bit:
+       bit 1, expected 0
+
+In nine of them the first frame after an abort differs from the model. ``alr_regs`` gives that
+frame the opposite of the ``idr_pic_id`` of the last reported frame, while
+``dv/scripts/top_prepare.py``, which the prepare steps of both testbenches use, alternates the
+model's ``idr_pic_id`` at every accepted job. The two differ whenever an aborted job was
+accepted after the last reported frame, as ``aborted`` is in case ``wide``. This cause was read
+from the sources and not traced in the streams. The cause of the ``top.collide`` error was not
+looked for. ``top.basic``, ``top.collide`` and ``lockstep.default_2`` fail with the same errors
+in the builds of ``make test``, so the failures do not come from the coverage builds.
+
+The other 58 variants passed, except ``top.targets``, which missed exactly its two listed
+targets and was excused as a known failure, and their 58 databases were merged.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
 bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,
@@ -2314,8 +2346,8 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - Branches hit
      - Bins hit (listed)
    * - ``cabac``
-     - 1,230 of 1,231 (99.9%)
-     - 357 of 359 (99.4%)
+     - 1,208 of 1,209 (99.9%)
+     - 347 of 349 (99.4%)
      - 20 of 20 (0 listed)
    * - ``cd``
      - 676 of 676 (100.0%)
@@ -2326,7 +2358,7 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - 206 of 210 (98.1%)
      - no group
    * - ``common``
-     - 28 of 28 (100.0%)
+     - 31 of 31 (100.0%)
      - 18 of 18 (100.0%)
      - no group
    * - ``fd``
@@ -2334,12 +2366,12 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - 303 of 303 (100.0%)
      - 48 of 66 (18 listed)
    * - ``fetch``
-     - 291 of 291 (100.0%)
-     - 116 of 116 (100.0%)
+     - 286 of 286 (100.0%)
+     - 114 of 114 (100.0%)
      - no group
    * - ``nal``
-     - 494 of 494 (100.0%)
-     - 200 of 202 (99.0%)
+     - 493 of 494 (99.8%)
+     - 200 of 203 (98.5%)
      - 10 of 10 (0 listed)
    * - ``nbr``
      - 52 of 52 (100.0%)
@@ -2347,15 +2379,15 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - no group
    * - ``rc``
      - 293 of 293 (100.0%)
-     - 106 of 108 (98.1%)
+     - 107 of 108 (99.1%)
      - 14 of 14 (0 listed)
    * - ``rec``
      - 611 of 611 (100.0%)
      - 211 of 211 (100.0%)
      - no group
    * - ``regs``
-     - 359 of 359 (100.0%)
-     - 169 of 169 (100.0%)
+     - 372 of 372 (100.0%)
+     - 173 of 173 (100.0%)
      - no group
    * - ``se``
      - 1,146 of 1,146 (100.0%)
@@ -2364,19 +2396,30 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
    * - ``top``
      - none
      - none
-     - 58 of 62 (4 listed)
+     - 51 of 62 (4 listed)
    * - All of ``rtl/``
-     - 6,667 of 6,671 (99.9%)
-     - 2,278 of 2,288 (99.6%)
-     - 170 of 192
+     - 6,655 of 6,660 (99.9%)
+     - 2,271 of 2,281 (99.6%)
+     - 163 of 192
 
-Every unit is above the 90% target for lines and for branches.
+Over these 58 variants every unit is above the 90% target for lines and for branches. Besides
+the ten failed variants, the script failed on these checks:
+
+* Seven bins of ``cg_top_stop`` are not hit and not listed (see `Cover bins`_).
+* The exclusion of ``alr_fd_ref.sv`` lines 48 to 53 (the corner filter with an available corner
+  and a missing top or left sample) is hit 1,033 times, 952 times on line 48 in
+  ``lockstep.default_6`` and 36 and 45 times on line 50 in ``lockstep.narrow_9`` and
+  ``lockstep.narrow_10``. The merged database does not tell the gated copy of ``alr_top`` from
+  the forced one, and whether those cycles carried the neighbours of a block was not traced.
+* The exclusion of ``alr_nal_hdr.sv`` line 135, the ``if`` of ``se`` that holds only a
+  ``return``, matches no line. That ``if`` is now on line 136, so it and line 137 are counted as
+  holes.
 
 Holes
 ~~~~~
 
-The lines and branches below are not excluded, and no test hits them. They stay in the
-figures.
+The lines and branches below are not excluded, and no variant that wrote a database hits them.
+They stay in the figures.
 
 .. list-table::
    :header-rows: 1
@@ -2390,23 +2433,38 @@ figures.
      - Saturation of the bin count of a slice at 2^32 - 1, which no simulation can reach in its
        run time.
    * - ``cabac``
-     - ``alr_cabac_emit.sv`` 435
-     - A macroblock of 65,536 bits or more. An attempt is withdrawn once it passes 3,200 bits.
+     - ``alr_cabac_emit.sv`` 202
+     - Saturation of the pending-bit count of a mark at 2^32 - 8 (``PENDING_MAX``). No variant
+       that wrote a database reaches it. The run of 2026-12-21 counted it as hit, and which
+       variant hit it then was not recorded.
    * - ``chroma``
      - ``alr_chroma_out.sv`` 82 and 85 to 87
      - Row writes that go on in ``WRITE_ROWS`` after the last coefficient word. In every test
        the reconstruction of both planes is complete before the last word is written. Whether
        the pipeline of ``alr_chroma`` allows a later reconstruction has not been worked out.
    * - ``nal``
-     - ``alr_nal.sv`` 186, ``alr_nal_hdr.sv`` 265
+     - ``alr_nal.sv`` 186, ``alr_nal_hdr.sv`` 262
      - The end state and a raw header field, each while the escape stage is not ready. Both
        are reachable under ring back-pressure, and the stall variants of ``nal`` do not produce
        them.
+   * - ``nal``
+     - ``alr_nal_hdr.sv`` 136 and 137
+     - The ``if`` of ``se`` whose only statement is ``return``. Verilator 5.052 does not count
+       it (see `Exclusions`_), and its exclusion names line 135.
    * - ``rc``
-     - ``alr_rc.sv`` 76 and 427
-     - A logarithm input of 2^32 or more and saturation of the frame bit total. Both need
-       2^32 bits, which the macroblock limit keeps out of a frame (at most about 4.1 x 10^8
-       bits). The unit test would need a frame of about 65,000 macroblocks of 65,535 bits each.
+     - ``alr_rc.sv`` 427
+     - Saturation of the frame bit total. It needs 2^32 bits, which the macroblock limit keeps
+       out of a frame (at most about 4.1 x 10^8 bits). The unit test would need a frame of
+       about 65,000 macroblocks of 65,535 bits each.
+
+Two saturating arms listed as holes before are counted as hit, in the lockstep variants only:
+the macroblock bit count of 65,536 bits or more (``alr_cabac_emit.sv`` 435, once in
+``lockstep.narrow_10``), and a logarithm input of 2^32 or more (``alr_rc.sv`` 76, once or twice
+in each of ``lockstep.default_3``, ``default_6``, ``narrow_7``, ``narrow_9`` and
+``narrow_10``). The macroblock limit keeps every macroblock below 65,536 bits and every frame
+below 2^32 bits, so these counts come from operands that no frame produced, such as random
+register contents or the registers of the forced copy. Which copy and which cycle was not
+traced.
 
 Cover bins
 ~~~~~~~~~~
@@ -2418,16 +2476,22 @@ unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 
 abort is sampled in the first cycle of the flush and the ``o_busy`` of every part of
 ``alr_fetch`` holds ``i_flush``.
 
-The other three unhit bins of ``cg_top_stop`` are reachable and are listed under their own
+The other three listed bins of ``cg_top_stop`` are reachable and are listed under their own
 heading in the same file. They are ``alr_nbr`` busy at the start of an abort or a reset.
 ``alr_nbr`` is clocked only in the cycles of its own line reads and writes, and none of the
 aborts and resets of the variants run meets one of them.
 
+Seven reachable bins of ``cg_top_stop`` are not hit in the run and are not listed, so the
+script fails on each: ``alr_rc`` busy (at any event, at an abort and at a reset), ``alr_cd``,
+``alr_chroma`` busy at an abort, ``alr_rec`` busy at a reset and idle ``alr_nal`` at an abort.
+No variant that wrote a database reaches them. ``top.stop_points``, which is written for these
+events, is among the ten that failed.
+
 ``top.stop_points`` places 54 aborts and 28 resets at fixed cycles after the push of a 64x64
 frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while macroblocks
-pass through the units. It hits ``alr_rc`` busy at the start of an abort and of a reset, which
-no other variant hits, but never ``alr_nbr`` busy. Idle ``alr_nal`` at the start of an abort,
-listed before, is hit by the variants added since.
+pass through the units. It is the only variant that hits ``alr_rc`` busy at the start of an
+abort and of a reset, but never ``alr_nbr`` busy. In the run above it stopped at the first frame
+after its first abort.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
@@ -2439,45 +2503,47 @@ candidate 1 is sent. This is the documented case of the run rule, not a sampling
 reconstruction and coefficients of that macroblock match the model. The loop test prints every
 block committed without a run of candidate 0, with its costs and runs. Rank 2 and rank 3 after
 a single run are reachable the same way, when the port stays held until the cost of that
-candidate, and are listed with the reachable bins that no test hits. With the loop variants
-alone (``make coverage TESTS='^loop\.'``), rank 1 after one run is hit and none of the 18 listed
-bins of ``cg_fd_commit`` is. The whole ``make coverage`` has not been run with the list in this
-form.
+candidate, and are listed with the reachable bins that no test hits. In the run above rank 1
+after one run is hit and none of the 18 listed bins of ``cg_fd_commit`` is.
 
 Run time
 ~~~~~~~~
 
-``make coverage JOBS=3`` took 1 h 42 min of wall time (6,137 s) on 2026-12-21, started under
-``nice -n 5`` while other builds, syntheses and layouts shared the eight cores (a load of 15
-to 21). ``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the
-variants ran one after another. The variants of the unit tests that compile RTL took 998 s
-together, builds included. The top-level variants took 5,058 s, almost all of it in the five
-builds of ``tb_top``:
+``make coverage JOBS=3`` took 36 min 8 s of wall time (2,168 s) on 2026-12-22, started under
+``nice -n 5`` while syntheses of other work shared the eight cores (a load of about 6 to 10).
+``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the variants ran
+one after another. The ten failed variants stopped at their first error, so a passing run takes
+longer. The lockstep variants took 431 s, the other top-level variants 1,274 s and the unit
+variants 461 s, builds included. Most of the time went into the seven coverage builds of
+``tb_top`` and ``tb_lockstep``:
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Build of ``tb_top`` (MAX_WIDTH, READ_OUTSTANDING) and its first variant
-     - Wall time, run included
-   * - 7680 and 8, ``top.basic``
-     - 936 s
-   * - 1920 and 2, ``top.narrow``
-     - 1,018 s
-   * - 7680 and 4, ``top.errors``
-     - 1,032 s
-   * - 3840 and 3, ``top.width_3840``
-     - 661 s
-   * - 5760 and 5, ``top.outstanding_5``
-     - 1,083 s
+   * - Build (MAX_WIDTH, READ_OUTSTANDING) and its first variant
+     - Verilator and compiler wall time
+   * - ``tb_top``, 7680 and 8, ``top.basic``
+     - 179 s
+   * - ``tb_top``, 1920 and 2, ``top.narrow``
+     - 235 s
+   * - ``tb_top``, 7680 and 4, ``top.errors``
+     - 208 s
+   * - ``tb_top``, 3840 and 3, ``top.width_3840``
+     - 213 s
+   * - ``tb_top``, 5760 and 5, ``top.outstanding_5``
+     - 199 s
+   * - ``tb_lockstep``, 7680 and 8, ``lockstep.default_1``
+     - 189 s
+   * - ``tb_lockstep``, 1920 and 2, ``lockstep.narrow_7``
+     - 167 s
 
-The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 s
-(``top.perf``) each. The later run of ``top.stop_points`` alone took 51 s, because Verilator
-found the build for 7680 and 4 up to date.
+The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, when a coverage build of
+``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
-34 min 43 s without it and must stay under 45. The longest coverage build of ``tb_top`` took 18
-minutes and the unit variants 17 minutes, each more than the 10 minutes left. It runs outside CI, like ``make pnr``.
+34 min 43 s without it and must stay under 45, and the coverage run alone takes more than the
+10 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
