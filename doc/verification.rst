@@ -2207,8 +2207,8 @@ when the RTL moves. Lines are excluded for these reasons:
 * Case items and branches whose only statement is ``return``. Verilator 5.052 places the count
   of such an item after the return, so it stays at 0 however often the item runs. These lines
   are not measured, and whether a test reaches them is not known from coverage.
-* Case defaults that the state encoding rules out, and branches that the availability rules
-  rule out, each with the argument in its entry.
+* Case defaults that the state encoding or the callers of a function rule out, each with the
+  argument in its entry.
 * The arm of ``alr_cabac_emit`` for a carry with no zero among the new bits of a segment. The
   wide low after a segment of shift s stays below (low + range) x 2^s, at most 1,533 x 2^s,
   while a carry followed by s ones needs at least 2^(11+s) - 2^10. A segment without a shift
@@ -2289,49 +2289,17 @@ from ``get_coverage()``.
 Figures
 ~~~~~~~
 
-The figures below were measured on 2026-12-22 by ``make coverage JOBS=3`` at commit
-``31dc016``, and the run failed. Of the 68 variants that compile RTL, ten stopped at their first
-error and wrote no database, so their lines, branches and bins are missing from the figures:
+The figures below were measured on 2026-12-22 by ``make coverage JOBS=4`` at commit
+``0b58ffd``. All 76 variants that compile RTL wrote a database, and all 76 databases were
+merged. 75 variants passed, and ``top.targets`` missed exactly its two listed targets and was
+excused as a known failure.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Variant
-     - First error
-   * - ``top.basic``
-     - Job ``after_abort`` of case ``wide``: stream byte 27 is 0x84, the model's 0x82
-   * - ``top.errors``
-     - Job ``after_abort_1`` of case ``decision``: stream byte 26 is 0x84, the model's 0x82
-   * - ``top.coder``
-     - Job ``after_abort`` of case ``slice_reset``: 965 bytes reported, 960 from the model
-   * - ``top.mblimit_events``
-     - Job ``full_after_abort``: stream byte 26 is 0x84, the model's 0x82
-   * - ``top.outstanding_5``
-     - Job ``after_abort`` of case ``width_5760``: 642 bytes reported, 641 from the model
-   * - ``top.stop_points``
-     - Job ``after_abort_20``: stream byte 25 is 0x84, the model's 0x82
-   * - ``lockstep.default_1``
-     - Job ``j14``, the first after an abort: 274 bytes reported, 273 from the model
-   * - ``lockstep.default_2``
-     - Job ``j14``, the first after an abort: 1,168 bytes reported, 1,167 from the model
-   * - ``lockstep.narrow_8``
-     - Job ``j14``, the first after an abort: 67 bytes reported, 66 from the model
-   * - ``top.collide``
-     - A clear of the ERROR bit whose transfer ends one edge after a read error sets the bit:
-       bit 1, expected 0
-
-In nine of them the first frame after an abort differs from the model. ``alr_regs`` gives that
-frame the opposite of the ``idr_pic_id`` of the last reported frame, while
-``dv/scripts/top_prepare.py``, which the prepare steps of both testbenches use, alternates the
-model's ``idr_pic_id`` at every accepted job. The two differ whenever an aborted job was
-accepted after the last reported frame, as ``aborted`` is in case ``wide``. This cause was read
-from the sources and not traced in the streams. The cause of the ``top.collide`` error was not
-looked for. ``top.basic``, ``top.collide`` and ``lockstep.default_2`` fail with the same errors
-in the builds of ``make test``, so the failures do not come from the coverage builds.
-
-The other 58 variants passed, except ``top.targets``, which missed exactly its two listed
-targets and was excused as a known failure, and their 58 databases were merged.
+The run failed on one check. The bin ``cg_top_stop.x_rc.abort_x_busy`` (``alr_rc`` busy at
+the start of an abort) is reachable, no variant hits it, and it is not listed (see
+`Cover bins`_). The run also failed on the three ``alr_nbr`` bins of ``cg_top_stop``, which
+were listed as unhit and are now hit. Their entries were removed at commit ``5a334b5``, and
+``dv/bin/coverage --report`` on the same databases then failed on the ``alr_rc`` bin alone,
+with the same figures.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
 bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,
@@ -2362,7 +2330,7 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - 18 of 18 (100.0%)
      - no group
    * - ``fd``
-     - 814 of 814 (100.0%)
+     - 820 of 820 (100.0%)
      - 303 of 303 (100.0%)
      - 48 of 66 (18 listed)
    * - ``fetch``
@@ -2370,8 +2338,8 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - 114 of 114 (100.0%)
      - no group
    * - ``nal``
-     - 493 of 494 (99.8%)
-     - 200 of 203 (98.5%)
+     - 493 of 493 (100.0%)
+     - 201 of 202 (99.5%)
      - 10 of 10 (0 listed)
    * - ``nbr``
      - 52 of 52 (100.0%)
@@ -2396,30 +2364,20 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
    * - ``top``
      - none
      - none
-     - 51 of 62 (4 listed)
+     - 60 of 62 (1 listed)
    * - All of ``rtl/``
-     - 6,655 of 6,660 (99.9%)
-     - 2,271 of 2,281 (99.6%)
-     - 163 of 192
+     - 6,661 of 6,665 (99.9%)
+     - 2,272 of 2,280 (99.6%)
+     - 172 of 192 (19 listed)
 
-Over these 58 variants every unit is above the 90% target for lines and for branches. Besides
-the ten failed variants, the script failed on these checks:
-
-* Seven bins of ``cg_top_stop`` are not hit and not listed (see `Cover bins`_).
-* The exclusion of ``alr_fd_ref.sv`` lines 48 to 53 (the corner filter with an available corner
-  and a missing top or left sample) is hit 1,033 times, 952 times on line 48 in
-  ``lockstep.default_6`` and 36 and 45 times on line 50 in ``lockstep.narrow_9`` and
-  ``lockstep.narrow_10``. The merged database does not tell the gated copy of ``alr_top`` from
-  the forced one, and whether those cycles carried the neighbours of a block was not traced.
-* The exclusion of ``alr_nal_hdr.sv`` line 135, the ``if`` of ``se`` that holds only a
-  ``return``, matches no line. That ``if`` is now on line 136, so it and line 137 are counted as
-  holes.
+Every unit is above the 90% target for lines and for branches, including when the points
+described under `Holes`_ that only the lockstep variants hit are counted as holes.
 
 Holes
 ~~~~~
 
-The lines and branches below are not excluded, and no variant that wrote a database hits them.
-They stay in the figures.
+The lines and branches below are not excluded, and no variant hits them. They stay in the
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -2434,37 +2392,46 @@ They stay in the figures.
        run time.
    * - ``cabac``
      - ``alr_cabac_emit.sv`` 202
-     - Saturation of the pending-bit count of a mark at 2^32 - 8 (``PENDING_MAX``). No variant
-       that wrote a database reaches it. The run of 2026-12-21 counted it as hit, and which
-       variant hit it then was not recorded.
+     - Saturation of the pending-bit count of a mark at 2^32 - 8 (``PENDING_MAX``). It needs
+       about 2^32 outstanding bits, which no simulation can reach in its run time.
    * - ``chroma``
      - ``alr_chroma_out.sv`` 82 and 85 to 87
      - Row writes that go on in ``WRITE_ROWS`` after the last coefficient word. In every test
        the reconstruction of both planes is complete before the last word is written. Whether
        the pipeline of ``alr_chroma`` allows a later reconstruction has not been worked out.
    * - ``nal``
-     - ``alr_nal.sv`` 186, ``alr_nal_hdr.sv`` 262
-     - The end state and a raw header field, each while the escape stage is not ready. Both
-       are reachable under ring back-pressure, and the stall variants of ``nal`` do not produce
-       them.
-   * - ``nal``
-     - ``alr_nal_hdr.sv`` 136 and 137
-     - The ``if`` of ``se`` whose only statement is ``return``. Verilator 5.052 does not count
-       it (see `Exclusions`_), and its exclusion names line 135.
+     - ``alr_nal_hdr.sv`` 262
+     - A raw header field while the escape stage is not ready. It is reachable under ring
+       back-pressure, and the stall variants of ``nal`` do not produce it.
    * - ``rc``
      - ``alr_rc.sv`` 427
      - Saturation of the frame bit total. It needs 2^32 bits, which the macroblock limit keeps
        out of a frame (at most about 4.1 x 10^8 bits). The unit test would need a frame of
        about 65,000 macroblocks of 65,535 bits each.
 
-Two saturating arms listed as holes before are counted as hit, in the lockstep variants only:
-the macroblock bit count of 65,536 bits or more (``alr_cabac_emit.sv`` 435, once in
-``lockstep.narrow_10``), and a logarithm input of 2^32 or more (``alr_rc.sv`` 76, once or twice
-in each of ``lockstep.default_3``, ``default_6``, ``narrow_7``, ``narrow_9`` and
-``narrow_10``). The macroblock limit keeps every macroblock below 65,536 bits and every frame
-below 2^32 bits, so these counts come from operands that no frame produced, such as random
-register contents or the registers of the forced copy. Which copy and which cycle was not
-traced.
+Four groups of points are counted as hit only by the lockstep variants, and only in cycles
+that carry no data:
+
+* the corner filter of ``alr_fd_ref.sv`` lines 48 to 53 with an available corner and a missing
+  top or left sample (``lockstep.default_1``, ``default_2``, ``default_6``, ``narrow_9`` and
+  ``narrow_10``),
+* the saturating macroblock bit count of ``alr_cabac_emit.sv`` line 435, 65,536 bits or more
+  (``lockstep.narrow_10``),
+* a logarithm input of 2^32 or more in ``alr_rc.sv`` line 76 (``lockstep.default_2``,
+  ``default_3``, ``default_6`` and ``narrow_7`` to ``narrow_10``),
+* the end state of ``alr_nal.sv`` line 186 while the escape stage is not ready
+  (``lockstep.default_1``).
+
+``tb_lockstep`` starts both copies of ``alr_top`` from random register contents, with a seed of
+its own in each variant. Each of these variants was run again without coverage, with the same
+seeds and a display on each arm. The ``alr_cabac_emit``, ``alr_rc`` and ``alr_nal`` arms ran
+only while ``i_rst_n`` was low. The ``alr_fd_ref`` arms ran only before the first setup of
+``alr_fd`` after reset, on the random start value of ``raw_r``, which is loaded only at a
+setup, and never with ``i_valid`` high. A macroblock leaves ``alr_cd`` with corner D available
+only when A and B are available too (checked by ``a_pos_range`` in ``alr_cd_decide``), so the
+three arms are reachable only in such cycles. Without the lockstep databases the figures are
+814 of 820 lines for ``fd`` (99.3%), and 346 of 349 branches for ``cabac`` (99.1%), 200 of 202
+for ``nal`` (99.0%) and 106 of 108 for ``rc`` (98.1%).
 
 Cover bins
 ~~~~~~~~~~
@@ -2476,22 +2443,17 @@ unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 
 abort is sampled in the first cycle of the flush and the ``o_busy`` of every part of
 ``alr_fetch`` holds ``i_flush``.
 
-The other three listed bins of ``cg_top_stop`` are reachable and are listed under their own
-heading in the same file. They are ``alr_nbr`` busy at the start of an abort or a reset.
-``alr_nbr`` is clocked only in the cycles of its own line reads and writes, and none of the
-aborts and resets of the variants run meets one of them.
-
-Seven reachable bins of ``cg_top_stop`` are not hit in the run and are not listed, so the
-script fails on each: ``alr_rc`` busy (at any event, at an abort and at a reset), ``alr_cd``,
-``alr_chroma`` busy at an abort, ``alr_rec`` busy at a reset and idle ``alr_nal`` at an abort.
-No variant that wrote a database reaches them. ``top.stop_points``, which is written for these
-events, is among the ten that failed.
+Busy ``alr_rc`` at the start of an abort is reachable and not hit, so the script fails on it.
+The bins of ``alr_rc`` busy at a reset and of ``alr_nbr`` busy at an abort are hit only by
+``top.stop_points``, once each, and ``alr_nbr`` busy at a reset only by ``top.errors``, once.
 
 ``top.stop_points`` places 54 aborts and 28 resets at fixed cycles after the push of a 64x64
 frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while macroblocks
-pass through the units. It is the only variant that hits ``alr_rc`` busy at the start of an
-abort and of a reset, but never ``alr_nbr`` busy. In the run above it stopped at the first frame
-after its first abort.
+pass through the units. In a run of the case without coverage, ``alr_rc`` was idle in the
+first cycle of the flush at each of the 54 aborts, and busy in the cycle before it at two of
+them (``abort at=4594`` and ``abort at=5286``). The host tests the condition of
+``abort at=N`` only between its service steps, so the statement does not set the cycle of the
+flush exactly.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
@@ -2509,13 +2471,12 @@ after one run is hit and none of the 18 listed bins of ``cg_fd_commit`` is.
 Run time
 ~~~~~~~~
 
-``make coverage JOBS=3`` took 36 min 8 s of wall time (2,168 s) on 2026-12-22, started under
-``nice -n 5`` while syntheses of other work shared the eight cores (a load of about 6 to 10).
-``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the variants ran
-one after another. The ten failed variants stopped at their first error, so a passing run takes
-longer. The lockstep variants took 431 s, the other top-level variants 1,274 s and the unit
-variants 461 s, builds included. Most of the time went into the seven coverage builds of
-``tb_top`` and ``tb_lockstep``:
+``make coverage JOBS=4`` took 22 min 11 s of wall time (1,331 s) on 2026-12-22, started under
+``nice -n 5`` while other work shared the eight cores (a load of about 4 to 6).
+``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so two at a time. The lockstep
+variants took the first 424 s, the other top-level variants the next 775 s and the unit
+variants the last 129 s, builds included, and the report 3 s. Most of the time went into the
+seven coverage builds of ``tb_top`` and ``tb_lockstep``:
 
 .. list-table::
    :header-rows: 1
@@ -2524,22 +2485,23 @@ variants 461 s, builds included. Most of the time went into the seven coverage b
    * - Build (MAX_WIDTH, READ_OUTSTANDING) and its first variant
      - Verilator and compiler wall time
    * - ``tb_top``, 7680 and 8, ``top.basic``
-     - 179 s
+     - 232 s
    * - ``tb_top``, 1920 and 2, ``top.narrow``
-     - 235 s
+     - 214 s
    * - ``tb_top``, 7680 and 4, ``top.errors``
-     - 208 s
+     - 227 s
    * - ``tb_top``, 3840 and 3, ``top.width_3840``
-     - 213 s
+     - 221 s
    * - ``tb_top``, 5760 and 5, ``top.outstanding_5``
-     - 199 s
+     - 222 s
    * - ``tb_lockstep``, 7680 and 8, ``lockstep.default_1``
-     - 189 s
+     - 187 s
    * - ``tb_lockstep``, 1920 and 2, ``lockstep.narrow_7``
-     - 167 s
+     - 192 s
 
-The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, when a coverage build of
-``tb_top`` took up to 18 minutes.
+The run of 2026-12-22 at commit ``31dc016`` took 36 min 8 s at ``JOBS=3``, one variant at a
+time, with ten variants stopping at their first error. The run of 2026-12-21 took 1 h 42 min at
+a load of 15 to 21, when a coverage build of ``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
 34 min 43 s without it and must stay under 45, and the coverage run alone takes more than the
