@@ -95,7 +95,7 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
-| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 36 min at `JOBS=3`) |
+| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 22 min at `JOBS=4`) |
 | `make synth SYN_UNIT=<unit>` | synthesis of one block on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make gls` | the synthesized netlists of eleven units in Icarus from X through reset, against their unit tests (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
@@ -138,7 +138,7 @@ shows no other failure.
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 | Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
-| Line and branch coverage per unit, over 58 of the 68 variants that compile RTL (ten failed and wrote no database, see the known issues) | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`); 163 of 192 cover bins hit, 22 of the other 29 listed with their reasons | `make coverage` (run of 2026-12-22, failed, see `doc/verification.rst`) |
+| Line and branch coverage per unit, over all 76 variants that compile RTL | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`); 172 of 192 cover bins hit, 19 of the other 20 listed with their reasons, `alr_rc` busy at an abort not hit | `make coverage` (run of 2026-12-22 at `0b58ffd`, failed on that bin, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
 QP 12, 22, 27, 37 and 51.
