@@ -322,26 +322,20 @@ its reason.
   reports with `written` set are read for, so that word is not fully defined while its valid is
   high. `alr_top` was not simulated at gate level, so the top-level gate-level test of the
   requirements is not done.
-- `make coverage` runs outside CI, because it took 36 min at `JOBS=3` (the last `.ci/run`
+- `make coverage` runs outside CI, because it took 22 min at `JOBS=4` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). Its run of 2026-12-22 at commit
-  `31dc016` failed. Ten variants stopped at their first error and wrote no coverage database:
-  `top.basic`, `top.errors`, `top.coder`, `top.mblimit_events`, `top.outstanding_5`,
-  `top.stop_points`, `lockstep.default_1`, `lockstep.default_2` and `lockstep.narrow_8` at the
-  first frame after an abort, which differs from the model (`alr_regs` gives it the opposite of
-  the last reported `idr_pic_id`, while `dv/scripts/top_prepare.py` alternates the model's value
-  at every accepted job), and `top.collide` at a clear of the ERROR bit whose transfer ends one
-  edge after a read error sets it. `top.basic`, `top.collide` and `lockstep.default_2` fail the
-  same way in the builds of `make test`, and the other seven were not run there. The script also
-  fails on seven reachable `cg_top_stop` bins that no variant with a database reaches,
-  on the exclusion of `alr_fd_ref` lines 48 to 53, which the lockstep variants hit, and on the
-  exclusion of `alr_nal_hdr` line 135, whose return-only `if` is now on line 136. The reachable
-  holes (`alr_chroma_out` lines 82 and 85 to 87, whose reachability has not been worked out, and
-  `alr_nal` line 186 and `alr_nal_hdr` line 262, reachable under ring back-pressure but hit by
-  neither `nal` variant) and the unhit bins are listed in `doc/verification.rst`. `alr_nbr`
-  busy at the start of an abort or reset is reachable but not hit. Verilator 5.052 never counts
-  a case item or an `if` arm whose only statement is `return`, and such lines are excluded as
-  not measured. The exclusion of the `alr_cabac_emit` arm for a carry with no zero among the new
-  bits rests on an arithmetic argument, not a proof.
+  `0b58ffd` fails on one cover bin: no variant starts an abort while `alr_rc` is busy
+  (`cg_top_stop.x_rc.abort_x_busy`), which is reachable. Every variant that compiles RTL
+  passed, or missed only its listed targets, and wrote its database. The reachable holes
+  (`alr_chroma_out` lines 82 and 85 to 87, whose reachability has not been worked out, and
+  `alr_nal_hdr` line 262, reachable under ring back-pressure but hit by neither `nal` variant)
+  are listed in `doc/verification.rst`. The arms of `alr_fd_ref` lines 48 to 53,
+  `alr_cabac_emit` line 435, `alr_rc` line 76 and `alr_nal` line 186 are counted as hit only in
+  lockstep cycles under reset or before the first setup, on random register contents, so no
+  frame exercises them. Verilator 5.052 never counts a case item or an `if` arm whose only
+  statement is `return`, and such lines are excluded as not measured. The exclusion of the
+  `alr_cabac_emit` arm for a carry with no zero among the new bits rests on an arithmetic
+  argument, not a proof.
 - Mutant row 46 survives `cabac.stall` and is waived in `dv/mutants/waivers.txt`. Its extra
   loop passes read lanes that do not exist, which the language reads as X, and an `if` on X
   takes its else branch, so no simulation can catch it. No equivalence proof holds, because a
