@@ -2499,9 +2499,10 @@ seven coverage builds of ``tb_top`` and ``tb_lockstep``:
    * - ``tb_lockstep``, 1920 and 2, ``lockstep.narrow_7``
      - 192 s
 
-The run of 2026-12-22 at commit ``31dc016`` took 36 min 8 s at ``JOBS=3``, one variant at a
-time, with ten variants stopping at their first error. The run of 2026-12-21 took 1 h 42 min at
-a load of 15 to 21, when a coverage build of ``tb_top`` took up to 18 minutes.
+The earlier run of 2026-12-22, before the testbenches decided ``idr_pic_id`` from the report
+statuses, took 36 min 8 s at ``JOBS=3``, one variant at a time, with ten variants stopping at
+their first error. The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, when a
+coverage build of ``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
 34 min 43 s without it and must stay under 45, and the coverage run alone takes more than the
