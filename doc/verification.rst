@@ -2187,8 +2187,10 @@ The script fails in each of these cases:
 * A unit is below 90% of its lines or of its branches.
 * A bin that no test hits is not listed in ``dv/coverage/exclusions.txt``, or a listed bin is
   hit or does not exist.
-* A variant folder has no database, or its run log shows no pass and the variant is not in
-  ``dv/known_failures.txt``.
+* A variant folder has no database, or its run log shows no pass and the variant is not excused
+  as a known failure. The script judges the log with the functions of ``dv/bin/run_tests``, so
+  the rule is that of `Known failures`_. The exit code of the simulation is not kept in the
+  folder, so a later ``--report`` cannot check it, and only the run itself fails on it.
 * A line of a database or of the exclusion list cannot be read. Each database is read before it
   is merged, because ``verilator_coverage`` skips lines that it cannot read.
 * No database was written at all.
@@ -2206,8 +2208,8 @@ when the RTL moves. Lines are excluded for these reasons:
 * Case items and branches whose only statement is ``return``. Verilator 5.052 places the count
   of such an item after the return, so it stays at 0 however often the item runs. These lines
   are not measured, and whether a test reaches them is not known from coverage.
-* Case defaults that the state encoding rules out, and branches that the availability rules
-  rule out, each with the argument in its entry.
+* Case defaults that the state encoding or the callers of a function rule out, each with the
+  argument in its entry.
 * The arm of ``alr_cabac_emit`` for a carry with no zero among the new bits of a segment. The
   wide low after a segment of shift s stays below (low + range) x 2^s, at most 1,533 x 2^s,
   while a carry followed by s ones needs at least 2^(11+s) - 2^10. A segment without a shift
@@ -2288,17 +2290,17 @@ from ``get_coverage()``.
 Figures
 ~~~~~~~
 
-The figures below were measured on 2026-12-21 by ``make coverage JOBS=3``, on the RTL before
-the changes of ``alr_nal_beat``, ``alr_nal_hdr``, ``alr_fetch_axi`` and ``alr_fetch_ctl`` that
-shortened their input paths to ``o_busy``, before the error outputs of ``alr_fetch_axi`` and
-``alr_nal_axi`` followed every error response, and without the variants ``cabac.hold_full``
-and ``top.write_stall``, which were added after the run. ``top.stop_points`` was written after
-that run had started. A
-later run, ``TESTS='^top\.stop_points$' make coverage``, added its database, and the script
-merged it with the 53 databases of the first run. Every variant of the unit
-tests that compile RTL ran, and so did every top-level variant except ``top.targets``. In that
-run the variant stopped on an error exit before Verilator wrote its database, and the script
-printed it as not measured. It runs the same frames as ``top.perf``.
+The figures below were measured on 2026-12-22 by ``make coverage JOBS=4`` at commit
+``0b58ffd``. All 76 variants that compile RTL wrote a database, and all 76 databases were
+merged. 75 variants passed, and ``top.targets`` missed exactly its two listed targets and was
+excused as a known failure.
+
+The run failed on one check. The bin ``cg_top_stop.x_rc.abort_x_busy`` (``alr_rc`` busy at
+the start of an abort) is reachable, no variant hits it, and it is not listed (see
+`Cover bins`_). The run also failed on the three ``alr_nbr`` bins of ``cg_top_stop``, which
+were listed as unhit and are now hit. Their entries were removed at commit ``5a334b5``, and
+``dv/bin/coverage --report`` on the same databases then failed on the ``alr_rc`` bin alone,
+with the same figures.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
 bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,
@@ -2313,8 +2315,8 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - Branches hit
      - Bins hit (listed)
    * - ``cabac``
-     - 1,230 of 1,231 (99.9%)
-     - 357 of 359 (99.4%)
+     - 1,208 of 1,209 (99.9%)
+     - 347 of 349 (99.4%)
      - 20 of 20 (0 listed)
    * - ``cd``
      - 676 of 676 (100.0%)
@@ -2325,20 +2327,20 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - 206 of 210 (98.1%)
      - no group
    * - ``common``
-     - 28 of 28 (100.0%)
+     - 31 of 31 (100.0%)
      - 18 of 18 (100.0%)
      - no group
    * - ``fd``
-     - 814 of 814 (100.0%)
+     - 820 of 820 (100.0%)
      - 303 of 303 (100.0%)
      - 48 of 66 (18 listed)
    * - ``fetch``
-     - 291 of 291 (100.0%)
-     - 116 of 116 (100.0%)
+     - 286 of 286 (100.0%)
+     - 114 of 114 (100.0%)
      - no group
    * - ``nal``
-     - 494 of 494 (100.0%)
-     - 200 of 202 (99.0%)
+     - 493 of 493 (100.0%)
+     - 201 of 202 (99.5%)
      - 10 of 10 (0 listed)
    * - ``nbr``
      - 52 of 52 (100.0%)
@@ -2346,15 +2348,15 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
      - no group
    * - ``rc``
      - 293 of 293 (100.0%)
-     - 106 of 108 (98.1%)
+     - 107 of 108 (99.1%)
      - 14 of 14 (0 listed)
    * - ``rec``
      - 611 of 611 (100.0%)
      - 211 of 211 (100.0%)
      - no group
    * - ``regs``
-     - 359 of 359 (100.0%)
-     - 169 of 169 (100.0%)
+     - 372 of 372 (100.0%)
+     - 173 of 173 (100.0%)
      - no group
    * - ``se``
      - 1,146 of 1,146 (100.0%)
@@ -2363,18 +2365,19 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
    * - ``top``
      - none
      - none
-     - 58 of 62 (4 listed)
+     - 60 of 62 (1 listed)
    * - All of ``rtl/``
-     - 6,667 of 6,671 (99.9%)
-     - 2,278 of 2,288 (99.6%)
-     - 170 of 192
+     - 6,661 of 6,665 (99.9%)
+     - 2,272 of 2,280 (99.6%)
+     - 172 of 192 (19 listed)
 
-Every unit is above the 90% target for lines and for branches.
+Every unit is above the 90% target for lines and for branches, including when the points
+described under `Holes`_ that only the lockstep variants hit are counted as holes.
 
 Holes
 ~~~~~
 
-The lines and branches below are not excluded, and no test hits them. They stay in the
+The lines and branches below are not excluded, and no variant hits them. They stay in the
 figures.
 
 .. list-table::
@@ -2389,23 +2392,47 @@ figures.
      - Saturation of the bin count of a slice at 2^32 - 1, which no simulation can reach in its
        run time.
    * - ``cabac``
-     - ``alr_cabac_emit.sv`` 435
-     - A macroblock of 65,536 bits or more. An attempt is withdrawn once it passes 3,200 bits.
+     - ``alr_cabac_emit.sv`` 202
+     - Saturation of the pending-bit count of a mark at 2^32 - 8 (``PENDING_MAX``). It needs
+       about 2^32 outstanding bits, which no simulation can reach in its run time.
    * - ``chroma``
      - ``alr_chroma_out.sv`` 82 and 85 to 87
      - Row writes that go on in ``WRITE_ROWS`` after the last coefficient word. In every test
        the reconstruction of both planes is complete before the last word is written. Whether
        the pipeline of ``alr_chroma`` allows a later reconstruction has not been worked out.
    * - ``nal``
-     - ``alr_nal.sv`` 186, ``alr_nal_hdr.sv`` 265
-     - The end state and a raw header field, each while the escape stage is not ready. Both
-       are reachable under ring back-pressure, and the stall variants of ``nal`` do not produce
-       them.
+     - ``alr_nal_hdr.sv`` 262
+     - A raw header field while the escape stage is not ready. It is reachable under ring
+       back-pressure, and the stall variants of ``nal`` do not produce it.
    * - ``rc``
-     - ``alr_rc.sv`` 76 and 427
-     - A logarithm input of 2^32 or more and saturation of the frame bit total. Both need
-       2^32 bits, which the macroblock limit keeps out of a frame (at most about 4.1 x 10^8
-       bits). The unit test would need a frame of about 65,000 macroblocks of 65,535 bits each.
+     - ``alr_rc.sv`` 427
+     - Saturation of the frame bit total. It needs 2^32 bits, which the macroblock limit keeps
+       out of a frame (at most about 4.1 x 10^8 bits). The unit test would need a frame of
+       about 65,000 macroblocks of 65,535 bits each.
+
+Four groups of points are counted as hit only by the lockstep variants, and only in cycles
+that carry no data:
+
+* the corner filter of ``alr_fd_ref.sv`` lines 48 to 53 with an available corner and a missing
+  top or left sample (``lockstep.default_1``, ``default_2``, ``default_6``, ``narrow_9`` and
+  ``narrow_10``),
+* the saturating macroblock bit count of ``alr_cabac_emit.sv`` line 435, 65,536 bits or more
+  (``lockstep.narrow_10``),
+* a logarithm input of 2^32 or more in ``alr_rc.sv`` line 76 (``lockstep.default_2``,
+  ``default_3``, ``default_6`` and ``narrow_7`` to ``narrow_10``),
+* the end state of ``alr_nal.sv`` line 186 while the escape stage is not ready
+  (``lockstep.default_1``).
+
+``tb_lockstep`` starts both copies of ``alr_top`` from random register contents, with a seed of
+its own in each variant. Each of these variants was run again without coverage, with the same
+seeds and a display on each arm. The ``alr_cabac_emit``, ``alr_rc`` and ``alr_nal`` arms ran
+only while ``i_rst_n`` was low. The ``alr_fd_ref`` arms ran only before the first setup of
+``alr_fd`` after reset, on the random start value of ``raw_r``, which is loaded only at a
+setup, and never with ``i_valid`` high. A macroblock leaves ``alr_cd`` with corner D available
+only when A and B are available too (checked by ``a_pos_range`` in ``alr_cd_decide``), so the
+three arms are reachable only in such cycles. Without the lockstep databases the figures are
+814 of 820 lines for ``fd`` (99.3%), and 346 of 349 branches for ``cabac`` (99.1%), 200 of 202
+for ``nal`` (99.0%) and 106 of 108 for ``rc`` (98.1%).
 
 Cover bins
 ~~~~~~~~~~
@@ -2417,16 +2444,17 @@ unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 
 abort is sampled in the first cycle of the flush and the ``o_busy`` of every part of
 ``alr_fetch`` holds ``i_flush``.
 
-The other three unhit bins of ``cg_top_stop`` are reachable and are listed under their own
-heading in the same file. They are ``alr_nbr`` busy at the start of an abort or a reset.
-``alr_nbr`` is clocked only in the cycles of its own line reads and writes, and none of the
-aborts and resets of the variants run meets one of them.
+Busy ``alr_rc`` at the start of an abort is reachable and not hit, so the script fails on it.
+The bins of ``alr_rc`` busy at a reset and of ``alr_nbr`` busy at an abort are hit only by
+``top.stop_points``, once each, and ``alr_nbr`` busy at a reset only by ``top.errors``, once.
 
 ``top.stop_points`` places 54 aborts and 28 resets at fixed cycles after the push of a 64x64
 frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while macroblocks
-pass through the units. It hits ``alr_rc`` busy at the start of an abort and of a reset, which
-no other variant hits, but never ``alr_nbr`` busy. Idle ``alr_nal`` at the start of an abort,
-listed before, is hit by the variants added since.
+pass through the units. In a run of the case without coverage, ``alr_rc`` was idle in the
+first cycle of the flush at each of the 54 aborts, and busy in the cycle before it at two of
+them (``abort at=4594`` and ``abort at=5286``). The host tests the condition of
+``abort at=N`` only between its service steps, so the statement does not set the cycle of the
+flush exactly.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
@@ -2438,45 +2466,48 @@ candidate 1 is sent. This is the documented case of the run rule, not a sampling
 reconstruction and coefficients of that macroblock match the model. The loop test prints every
 block committed without a run of candidate 0, with its costs and runs. Rank 2 and rank 3 after
 a single run are reachable the same way, when the port stays held until the cost of that
-candidate, and are listed with the reachable bins that no test hits. With the loop variants
-alone (``make coverage TESTS='^loop\.'``), rank 1 after one run is hit and none of the 18 listed
-bins of ``cg_fd_commit`` is. The whole ``make coverage`` has not been run with the list in this
-form.
+candidate, and are listed with the reachable bins that no test hits. In the run above rank 1
+after one run is hit and none of the 18 listed bins of ``cg_fd_commit`` is.
 
 Run time
 ~~~~~~~~
 
-``make coverage JOBS=3`` took 1 h 42 min of wall time (6,137 s) on 2026-12-21, started under
-``nice -n 5`` while other builds, syntheses and layouts shared the eight cores (a load of 15
-to 21). ``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so at ``JOBS=3`` the
-variants ran one after another. The variants of the unit tests that compile RTL took 998 s
-together, builds included. The top-level variants took 5,058 s, almost all of it in the five
-builds of ``tb_top``:
+``make coverage JOBS=4`` took 22 min 11 s of wall time (1,331 s) on 2026-12-22, started under
+``nice -n 5`` while other work shared the eight cores (a load of about 4 to 6).
+``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so two at a time. The lockstep
+variants took the first 424 s, the other top-level variants the next 775 s and the unit
+variants the last 129 s, builds included, and the report 3 s. Most of the time went into the
+seven coverage builds of ``tb_top`` and ``tb_lockstep``:
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Build of ``tb_top`` (MAX_WIDTH, READ_OUTSTANDING) and its first variant
-     - Wall time, run included
-   * - 7680 and 8, ``top.basic``
-     - 936 s
-   * - 1920 and 2, ``top.narrow``
-     - 1,018 s
-   * - 7680 and 4, ``top.errors``
-     - 1,032 s
-   * - 3840 and 3, ``top.width_3840``
-     - 661 s
-   * - 5760 and 5, ``top.outstanding_5``
-     - 1,083 s
+   * - Build (MAX_WIDTH, READ_OUTSTANDING) and its first variant
+     - Verilator and compiler wall time
+   * - ``tb_top``, 7680 and 8, ``top.basic``
+     - 232 s
+   * - ``tb_top``, 1920 and 2, ``top.narrow``
+     - 214 s
+   * - ``tb_top``, 7680 and 4, ``top.errors``
+     - 227 s
+   * - ``tb_top``, 3840 and 3, ``top.width_3840``
+     - 221 s
+   * - ``tb_top``, 5760 and 5, ``top.outstanding_5``
+     - 222 s
+   * - ``tb_lockstep``, 7680 and 8, ``lockstep.default_1``
+     - 187 s
+   * - ``tb_lockstep``, 1920 and 2, ``lockstep.narrow_7``
+     - 192 s
 
-The other top-level variants ran on these builds in 3 s (``top.collide``) to 74 s
-(``top.perf``) each. The later run of ``top.stop_points`` alone took 51 s, because Verilator
-found the build for 7680 and 4 up to date.
+The earlier run of 2026-12-22, before the testbenches decided ``idr_pic_id`` from the report
+statuses, took 36 min 8 s at ``JOBS=3``, one variant at a time, with ten variants stopping at
+their first error. The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, when a
+coverage build of ``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
-34 min 43 s without it and must stay under 45. The longest coverage build of ``tb_top`` took 18
-minutes and the unit variants 17 minutes, each more than the 10 minutes left. It runs outside CI, like ``make pnr``.
+34 min 43 s without it and must stay under 45, and the coverage run alone takes more than the
+10 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
