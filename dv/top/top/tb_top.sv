@@ -2266,14 +2266,17 @@ module tb_top;
     endcase
   endfunction
 
-  task automatic trial_job();
-    port_check(1'b1, REG_LUMA_ADDR, TRIAL_LUMA, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_CHROMA_ADDR, TRIAL_CHROMA, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_LUMA_STRIDE, TRIAL_SIDE, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_CHROMA_STRIDE, TRIAL_SIDE, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_SIZE, (TRIAL_SIDE << 16) | TRIAL_SIDE, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_SLICE_MBS, 32'd1, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_QP, QP_RESET, 4'hf, 1'b0, '0);
+  // a push whose register writes must all be accepted
+  task automatic checked_push(input logic [31:0] luma, input logic [31:0] chroma,
+                              input int unsigned width, input int unsigned height,
+                              input logic [31:0] slice_mbs, input logic [31:0] qp);
+    port_check(1'b1, REG_LUMA_ADDR, luma, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_ADDR, chroma, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_LUMA_STRIDE, width, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_CHROMA_STRIDE, width, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SIZE, (height << 16) | width, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_SLICE_MBS, slice_mbs, 4'hf, 1'b0, '0);
+    port_check(1'b1, REG_QP, qp, 4'hf, 1'b0, '0);
     port_check(1'b1, REG_TARGET_BITS, '0, 4'hf, 1'b0, '0);
     port_check(1'b1, REG_BYTE_CAP, '0, 4'hf, 1'b0, '0);
     port_check(1'b1, REG_OPTIONS, '0, 4'hf, 1'b0, '0);
@@ -2339,7 +2342,7 @@ module tb_top;
     trial_rises.delete();
     trial_handshakes.delete();
     trial_active = 1'b1;
-    trial_job();
+    checked_push(TRIAL_LUMA, TRIAL_CHROMA, TRIAL_SIDE, TRIAL_SIDE, 32'd1, QP_RESET);
 
     // the cause waits behind the closed gate
     since = cycle;
@@ -2741,19 +2744,6 @@ module tb_top;
   localparam int unsigned ERROR_BURSTS = 1000;
   localparam logic [31:0] ERROR_QP = 32'h0033_000C;
 
-  task automatic error_job();
-    port_check(1'b1, REG_LUMA_ADDR, ERROR_LUMA, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_CHROMA_ADDR, ERROR_CHROMA, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_LUMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_CHROMA_STRIDE, ERROR_WIDTH, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_SIZE, (ERROR_HEIGHT << 16) | ERROR_WIDTH, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_SLICE_MBS, 32'd8, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_QP, ERROR_QP, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_TARGET_BITS, '0, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_BYTE_CAP, '0, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_OPTIONS, '0, 4'hf, 1'b0, '0);
-    port_check(1'b1, REG_JOB_PUSH, '0, 4'hf, 1'b0, '0);
-  endtask
 
   function automatic longint unsigned bursts_held(bit write);
     return write ? write_outstanding : longint'(u_source.outstanding());
@@ -2828,7 +2818,7 @@ module tb_top;
       u_source.set_error_range(ERROR_LUMA, ERROR_CHROMA + ERROR_WIDTH * ERROR_HEIGHT / 2,
                                AXI_RESP_SLVERR);
     end
-    error_job();
+    checked_push(ERROR_LUMA, ERROR_CHROMA, ERROR_WIDTH, ERROR_HEIGHT, 32'd8, ERROR_QP);
     settle_held(write, held);
     $display("%s: %s, %0d bursts held", case_name, what, held);
     if (held < 2) begin
