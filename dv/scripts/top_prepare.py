@@ -32,7 +32,8 @@ SWITCHES = {"clk_force": "value", "first_access": "exact", "arready": "value"}
 CHECKS = ("ports", "reset_transfer", "abort_errors")
 SYNCS = ("drain", "clear_errors", "ring")
 JOB_SLOTS = 4
-EVENT_MODES = {"abort": ("at", "read", "full", "mb"), "reset": ("at", "read", "write", "mb")}
+EVENT_MODES = {"abort": ("at", "read", "full", "mb", "rc"),
+               "reset": ("at", "read", "write", "mb")}
 JOB_ALTERNATING = 1
 MB_LIMIT_BITS = 3200
 MB_LIMIT_SAFE = 1600

@@ -1622,6 +1622,25 @@ module tb_top;
     return u_meter.info_count >= loop_base + arg && u_dut.unit_busy[UNIT_FD];
   endfunction
 
+  // a stream count entered the cap stages of alr_rc, which keep it busy for the next eight
+  // cycles, after the loop has let arg macroblocks out since the event was armed
+  function automatic bit rate_busy(longint unsigned arg);
+    return u_meter.info_count >= loop_base + arg && u_dut.u_rc.cap_valid_r[0];
+  endfunction
+
+  // unit state in the first cycle of each flush
+  bit                    flush_seen_r;
+  bit                    flush_started;
+  logic [UNIT_COUNT-1:0] flush_busy;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.flush && !flush_seen_r) begin
+      flush_started = 1'b1;
+      flush_busy    = u_dut.unit_busy;
+    end
+    flush_seen_r <= rst_n && u_dut.flush;
+  end
+
   task automatic do_reset(int unsigned mode, longint unsigned arg);
     reset_mode     = mode;
     reset_arg      = arg;
@@ -1650,6 +1669,8 @@ module tb_top;
   task automatic do_abort(int unsigned mode, longint unsigned arg);
     longint unsigned since;
     bit              pushed;
+    int unsigned     idle_min;
+    int unsigned     idle_max;
     since     = cycle;
     loop_base = u_meter.info_count;
     if (mode == 2) begin
@@ -1680,6 +1701,16 @@ module tb_top;
           break;
         end
       end
+      if (pushed && mode == 4) begin
+        while (!rate_busy(
+            arg
+        ) && cycle - since <= STALL_LIMIT && !reset_hit) begin
+          @(posedge clk);
+        end
+        if (rate_busy(arg)) begin
+          break;
+        end
+      end
       if (pushed && mode == 2 && cycle - last_beat_cycle >= arg &&
           (longint'(host_wrptr) + ring_size - rdptr) % ring_size > ring_size / 2) begin
         $display("%s: ring full, %0d of %0d bytes unread, no write for %0d cycles", case_name,
@@ -1702,7 +1733,27 @@ module tb_top;
         "%s: abort at cycle %0d with %0d read and %0d write bursts outstanding, %0d macroblocks out of the loop, fd busy %0d",
         case_name, cycle, u_source.outstanding(), write_outstanding,
         u_meter.info_count - loop_base, u_dut.unit_busy[UNIT_FD]);
-    reg_write(REG_CTRL, 32'h1);
+
+    // the CTRL write goes out with no idle cycles, so that the flush starts within the cap stages
+    if (mode == 4) begin
+      idle_min      = apb.idle_min;
+      idle_max      = apb.idle_max;
+      apb.idle_min  = 0;
+      apb.idle_max  = 0;
+      flush_started = 1'b0;
+      reg_write(REG_CTRL, 32'h1);
+      apb.idle_min = idle_min;
+      apb.idle_max = idle_max;
+      wait_cycles(2);
+      if (!reset_hit && flush_started && flush_busy[UNIT_RC]) begin
+        $display("%s: alr_rc busy in the first cycle of the flush", case_name);
+      end else if (!reset_hit) begin
+        fail($sformatf("alr_rc idle in the first cycle of the flush (flush seen %0d)", flush_started
+             ));
+      end
+    end else begin
+      reg_write(REG_CTRL, 32'h1);
+    end
 
     // a read address held back by the bus must still be taken for the abort to end
     if (!read_address_open) begin
