@@ -229,6 +229,12 @@ Statement                         Effect
 ``abort mb=N``, ``reset mb=N``    Reset, or start the CTRL.ABORT write, in the first cycle
                                   in which N macroblocks have left the loop since the
                                   statement and alr_fd is busy
+``abort rc=N``                    Start the CTRL.ABORT write, with no idle cycles before it,
+                                  once N macroblocks have left the loop since the statement
+                                  and a stream count has entered the cap stages of alr_rc
+                                  (byte-capped frames of more than 16 macroblocks only). The
+                                  test fails unless alr_rc is busy in the first cycle of the
+                                  flush.
 ``read_error job=NAME row=R``     SLVERR on reads of luma macroblock row R of a job, or the
                                   response given by ``resp=`` (``exokay``, ``decerr``). An
                                   EXOKAY response is expected to pass as OKAY.
@@ -538,8 +544,10 @@ write_stall     The write channel stalled for 60,000 or 40,000 cycles from the s
                 noise at QP 14 with ``testsrc2`` at QP 12, and uniform noise at QP 12 whose
                 macroblocks are all converted to I_PCM
 stop_points     54 aborts and 28 resets of 64x64 frames, each a fixed number of cycles (20 to
-                11,000) after the push, most of them while macroblocks pass through the units, and
-                each followed by a frame that must encode correctly
+                11,000) after the push, most of them while macroblocks pass through the units,
+                and two aborts of byte-capped 128x64 and 96x96 frames whose flush starts while
+                alr_rc is busy (``abort rc=N``), each followed by a frame that must encode
+                correctly
 narrow_stop     A 2x144 frame under target-bits rate control (QP 25, QP range 12 to 24, 280 bits,
                 adaptive quantization strength 2, one slice, pixels in ``narrow_stop``) with
                 CLK_FORCE at 0, a read memory that answers one cycle after the address, write
@@ -2291,16 +2299,10 @@ Figures
 ~~~~~~~
 
 The figures below were measured on 2026-12-22 by ``make coverage JOBS=4`` at commit
-``0b58ffd``. All 76 variants that compile RTL wrote a database, and all 76 databases were
-merged. 75 variants passed, and ``top.targets`` missed exactly its two listed targets and was
-excused as a known failure.
-
-The run failed on one check. The bin ``cg_top_stop.x_rc.abort_x_busy`` (``alr_rc`` busy at
-the start of an abort) is reachable, no variant hits it, and it is not listed (see
-`Cover bins`_). The run also failed on the three ``alr_nbr`` bins of ``cg_top_stop``, which
-were listed as unhit and are now hit. Their entries were removed at commit ``5a334b5``, and
-``dv/bin/coverage --report`` on the same databases then failed on the ``alr_rc`` bin alone,
-with the same figures.
+``9a8f000``, and the run passed. All 76 variants that compile RTL wrote a database, and all 76
+databases were merged. 75 variants passed, and ``top.targets`` missed exactly its two listed
+targets and was excused as a known failure. Every bin that no test hits is listed in
+``dv/coverage/exclusions.txt`` with its reason.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they have no lines of their own. The
 bins column counts the bins of the unit's cover groups that a test hit, out of all its bins,
@@ -2365,11 +2367,11 @@ and among those not hit the bins that ``dv/coverage/exclusions.txt`` lists with 
    * - ``top``
      - none
      - none
-     - 60 of 62 (1 listed)
+     - 61 of 62 (1 listed)
    * - All of ``rtl/``
      - 6,661 of 6,665 (99.9%)
      - 2,272 of 2,280 (99.6%)
-     - 172 of 192 (19 listed)
+     - 173 of 192 (19 listed)
 
 Every unit is above the 90% target for lines and for branches, including when the points
 described under `Holes`_ that only the lockstep variants hit are counted as holes.
@@ -2444,17 +2446,22 @@ unless the bin is listed in ``dv/coverage/exclusions.txt`` with its reason. The 
 abort is sampled in the first cycle of the flush and the ``o_busy`` of every part of
 ``alr_fetch`` holds ``i_flush``.
 
-Busy ``alr_rc`` at the start of an abort is reachable and not hit, so the script fails on it.
-The bins of ``alr_rc`` busy at a reset and of ``alr_nbr`` busy at an abort are hit only by
-``top.stop_points``, once each, and ``alr_nbr`` busy at a reset only by ``top.errors``, once.
+Busy ``alr_rc`` at the start of an abort is hit only by the two ``abort rc=N`` statements of
+``top.stop_points``, twice in all. The bins of ``alr_rc`` busy at a reset and of ``alr_nbr``
+busy at an abort are hit only by ``top.stop_points``, once each, and ``alr_nbr`` busy at a
+reset only by ``top.errors``, once.
 
-``top.stop_points`` places 54 aborts and 28 resets at fixed cycles after the push of a 64x64
-frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while macroblocks
-pass through the units. In a run of the case without coverage, ``alr_rc`` was idle in the
-first cycle of the flush at each of the 54 aborts, and busy in the cycle before it at two of
-them (``abort at=4594`` and ``abort at=5286``). The host tests the condition of
-``abort at=N`` only between its service steps, so the statement does not set the cycle of the
-flush exactly.
+``top.stop_points`` also places 54 aborts and 28 resets at fixed cycles after the push of a
+64x64 frame, from 20 to 11,000 cycles and most of them between 1,300 and 5,400, while
+macroblocks pass through the units. ``alr_rc`` is idle in the first cycle of the flush at each
+of those 54 aborts. The host tests the condition of ``abort at=N`` only between its service
+steps, so the statement does not set the cycle of the flush exactly. The two ``abort rc=N``
+statements abort byte-capped frames of 128x64 and 96x96 pixels, whose stream counts
+``alr_rc`` needs because the frames have more than 16 macroblocks (``CAP_LAG``). A count that
+enters the nine cap stages keeps ``alr_rc`` busy until it leaves them, and the CTRL write that
+the host starts in the next cycle, with no idle cycles, begins the flush two cycles after its
+setup phase, while the count is still in those stages. The testbench fails the case unless
+``alr_rc`` is busy in the first cycle of each of these flushes.
 
 ``cg_fd_commit`` counts the runs of a block from its ``o_blk`` transfers until the commit of
 the same tag and block. In ``loop.schedule`` it counts two commits of rank 1 after a single
@@ -2472,12 +2479,14 @@ after one run is hit and none of the 18 listed bins of ``cg_fd_commit`` is.
 Run time
 ~~~~~~~~
 
-``make coverage JOBS=4`` took 22 min 11 s of wall time (1,331 s) on 2026-12-22, started under
-``nice -n 5`` while other work shared the eight cores (a load of about 4 to 6).
-``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so two at a time. The lockstep
-variants took the first 424 s, the other top-level variants the next 775 s and the unit
-variants the last 129 s, builds included, and the report 3 s. Most of the time went into the
-seven coverage builds of ``tb_top`` and ``tb_lockstep``:
+``make coverage JOBS=4`` took 24 min 12 s of wall time (1,452 s) at commit ``9a8f000`` on
+2026-12-22, started under ``nice -n 5`` while other work shared the eight cores.
+``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so two at a time. The run
+before it, at commit ``0b58ffd``, took 22 min 11 s (1,331 s) at a load of about 4 to 6 and
+failed on the one bin of busy ``alr_rc`` at an abort, which no variant hit. In that run the
+lockstep variants took the first 424 s, the other top-level variants the next 775 s and the
+unit variants the last 129 s, builds included, and the report 3 s. Most of the time went into
+the seven coverage builds of ``tb_top`` and ``tb_lockstep``:
 
 .. list-table::
    :header-rows: 1
