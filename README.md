@@ -95,7 +95,7 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
-| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 22 min at `JOBS=4`) |
+| `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 24 min at `JOBS=4`) |
 | `make synth SYN_UNIT=<unit>` | synthesis of one block on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make gls` | the synthesized netlists of eleven units in Icarus from X through reset, against their unit tests (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | placement and routing of one block with the stock OpenROAD flow at the WC and BC corners (outside CI) |
@@ -138,7 +138,7 @@ shows no other failure.
 | Rate control, frame bits against the target on steady content of even texture | (stated, no target) | within 14% | `make test` (`model_ffmpeg.target`) |
 | Rate control, RTL frame bits against the target on every content of the target cases | (stated, no target) | 0.87 to 2.99 times | `make test` (`top.rate_accuracy`) |
 | Mutant rows, deliberate one-line test bugs, killed or proved equivalent | every row, at most two waived | 73 killed, 8 proved equivalent, 1 waived (row 46) of 82 | `make mutants` |
-| Line and branch coverage per unit, over all 76 variants that compile RTL | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`); 172 of 192 cover bins hit, 19 of the other 20 listed with their reasons, `alr_rc` busy at an abort not hit | `make coverage` (run of 2026-12-22 at `0b58ffd`, failed on that bin, see `doc/verification.rst`) |
+| Line and branch coverage per unit, over all 76 variants that compile RTL | at least 90% each | lowest 99.6% lines (`alr_chroma`), 98.1% branches (`alr_chroma`); 173 of 192 cover bins hit, the other 19 listed with their reasons | `make coverage` (run of 2026-12-22 at `9a8f000`, see `doc/verification.rst`) |
 
 The throughput list is named in `doc/verification.rst`: 16 contents at 256x32, each coded at
 QP 12, 22, 27, 37 and 51.
@@ -313,11 +313,10 @@ its reason.
   requirements is not done. The Icarus compiler needs about 18 GB for the 1.77 million cells of
   the whole-design netlist (it stopped at 16 GB), above the 12 GiB one job may take on the
   shared build machine.
-- `make coverage` runs outside CI, because it took 22 min at `JOBS=4` (the last `.ci/run`
+- `make coverage` runs outside CI, because it took 24 min at `JOBS=4` (the last `.ci/run`
   took 34 min 43 s, about 10 minutes under its 45-minute limit). Its run of 2026-12-22 at commit
-  `0b58ffd` fails on one cover bin: no variant starts an abort while `alr_rc` is busy
-  (`cg_top_stop.x_rc.abort_x_busy`), which is reachable. Every variant that compiles RTL
-  passed, or missed only its listed targets, and wrote its database. The reachable holes
+  `9a8f000` passed. Every variant that compiles RTL passed, or missed only its listed targets,
+  and wrote its database, and every cover bin that no test hits is listed with its reason. The reachable holes
   (`alr_chroma_out` lines 82 and 85 to 87, whose reachability has not been worked out, and
   `alr_nal_hdr` line 262, reachable under ring back-pressure but hit by neither `nal` variant)
   are listed in `doc/verification.rst`. The arms of `alr_fd_ref` lines 48 to 53,
