@@ -49,8 +49,10 @@ Input channels
 
 Each channel has its own FIFO of whole transfers, so ``alr_se`` can burst while the coder
 works. The regular FIFO holds 8 groups of up to 4 entries and the bypass FIFO 8 groups of up
-to 8 bins. ``alr_cabac_front`` takes the entries of the head group from its current index up
-to the next slice token, at most 4, and offers them to stage 1 from a register. A run also
+to 8 bins. A group that arrives while the regular FIFO is empty is also the head group in its
+own cycle, and it is written only when the front leaves part of it. ``alr_cabac_front`` takes
+the entries of the head group from its current index up to the next slice token, at most 4,
+and offers them to stage 1 from a register. A run also
 ends after the bin that closes a macroblock (``mb_end``). A slice
 start, slice end or ``REG_PCM`` entry is passed on as a token only once the bins before it have
 left stage 2, so it enters the FIFO towards stage 3 in bin order. A slice start also starts the

@@ -45,6 +45,12 @@ module alr_cabac
   // input groups
   logic                                         reg_fifo_ready;
   logic                                         byp_fifo_ready;
+  logic                                         reg_fifo_valid;
+  logic                                         reg_fifo_push;
+  logic        [            REG_LANE_CNT_W-1:0] reg_fifo_head_count;
+  reg_entry_t  [                 REG_LANES-1:0] reg_fifo_head_entries;
+  logic                                         reg_offer;
+  logic                                         reg_through;
   logic                                         reg_head_valid;
   logic                                         reg_pop;
   logic        [            REG_LANE_CNT_W-1:0] reg_head_count;
@@ -134,14 +140,23 @@ module alr_cabac
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush || restore),
-      .i_valid(i_reg_valid && !blocked),
+      .i_valid(reg_fifo_push),
       .o_ready(reg_fifo_ready),
       .i_data ({i_reg_count, i_reg_entries}),
-      .o_valid(reg_head_valid),
-      .i_ready(reg_pop),
-      .o_data ({reg_head_count, reg_head_entries}),
+      .o_valid(reg_fifo_valid),
+      .i_ready(reg_pop && !reg_through),
+      .o_data ({reg_fifo_head_count, reg_fifo_head_entries}),
       .o_count(reg_fifo_count)
   );
+
+  // A group offered to an empty FIFO is loaded by the front in the same cycle. What the front
+  // leaves of it is written, so the FIFO head is again the group in use.
+  assign reg_offer        = i_reg_valid && !blocked;
+  assign reg_through      = !reg_fifo_valid;
+  assign reg_fifo_push    = reg_offer && !(reg_through && reg_pop);
+  assign reg_head_valid   = reg_fifo_valid || reg_offer;
+  assign reg_head_count   = reg_through ? i_reg_count : reg_fifo_head_count;
+  assign reg_head_entries = reg_through ? i_reg_entries : reg_fifo_head_entries;
 
   alr_fifo #(
       .WIDTH(BYP_GROUP_W),
@@ -427,6 +442,16 @@ module alr_cabac
       || merge_busy || (low_in_flight != '0) || (desc_valid && item_ready);
 
 `ifndef SYNTHESIS
+  a_reg_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_reg_valid && o_reg_ready |-> reg_fifo_push || (reg_through && reg_pop))
+  else $error("regular group neither written nor loaded");
+
+  a_reg_through_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    reg_through && reg_pop |-> reg_fifo_count == '0 && !reg_fifo_push)
+  else $error("regular group loaded past a FIFO that holds groups");
+
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) desc_push |-> desc_ready)
   else $error("descriptor fifo overrun");
