@@ -1614,16 +1614,17 @@ that the data does not enter it.
      - ``fv_cabac_join_desc`` follows one bit of the segments, chosen freely, to the packer. The
        descriptor FIFO, the emit stage, the five low stages and the merge's segment hold the bits
        from their place on, the marks sit at the ends of their macroblocks, the counts of marks,
-       verdicts and macroblocks agree, and the FIFO count plus the items in flight stays within
-       the credit.
+       verdicts and macroblocks agree, the FIFO count plus the items in flight stays within
+       the credit, and the input FIFOs, the front and the stage 1 and 2 stand-in stay empty.
    * - ``desc_bound``
      - The same harness to depth 44: the slice end reaches the packer and every verdict is given
        within 42 cycles, with up to 4 stall cycles of the merge and the packer.
    * - ``hold``
      - ``fv_cabac_join_hold`` checks the numbered items of the packer stand-in at the output. The
        output FIFO, the word read from the hold RAM, the words in the RAM (with the side FIFO for
-       flag words) and the item register hold the items in order, and the hold's own rules (no
-       output FIFO overrun, one push per cycle, a side item for every flag word) hold.
+       flag words) and the item register hold the items in order, the hold's own rules (no
+       output FIFO overrun, one push per cycle, a side item for every flag word) hold, and the
+       input FIFOs, the front and the stage 1 and 2 stand-in stay empty.
    * - ``hold_facts``
      - The same harness with a hold of 16 words, and the invariants of the rank argument below
        without the rank itself.
@@ -1790,8 +1791,7 @@ rules from the same reset. The invariants are:
 * the data items of the macroblock in progress are fewer than the items made and at most 16,
   and the items made and still to come are at most the bins issued plus 3 plus the further
   steps of the packer taken so far,
-* the items made are fewer than the 32 numbers of the harness, and the first half of the coder
-  has nothing to do.
+* the items made are fewer than the 32 numbers of the harness.
 
 A copy of the hold that refuses an item once three words are in use fails the induction step.
 This was run with the 16-word hold before the rank was split from its invariants and before the
