@@ -77,6 +77,11 @@ module alr_cabac
   logic                                         coded_push;
   coded_t                                       coded_in;
   logic                                         coded_ready;
+  logic                                         stored_valid;
+  logic                                         stored_live;
+  coded_t                                       stored_head;
+  coded_t                                       direct;
+  logic                                         head_taken_r;
   logic                                         coded_valid;
   logic                                         coded_pop;
   coded_t                                       coded_head;
@@ -240,11 +245,33 @@ module alr_cabac
       .i_valid(coded_push),
       .o_ready(coded_ready),
       .i_data (coded_in),
-      .o_valid(coded_valid),
-      .i_ready(coded_pop),
-      .o_data (coded_head),
+      .o_valid(stored_valid),
+      .i_ready(coded_pop || head_taken_r),
+      .o_data (stored_head),
       .o_count(coded_count)
   );
+
+  // A result goes straight to the merge while the FIFO holds nothing for it, and is stored as
+  // well. When the merge finishes with it in that cycle, the stored copy is popped in the next
+  // cycle, so that the late pop never reaches the write enables of the FIFO.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || restore) begin
+      head_taken_r <= 1'b0;
+    end else begin
+      head_taken_r <= coded_pop && !stored_live;
+    end
+  end
+
+  always_comb begin
+    direct         = '0;
+    direct.kind    = SEG_BINS;
+    direct.count   = result_count;
+    direct.results = results;
+  end
+
+  assign stored_live = stored_valid && !head_taken_r;
+  assign coded_valid = stored_live || result_valid;
+  assign coded_head = stored_live ? stored_head : direct;
 
   // Every segment in flight may leave one descriptor, so issue only with room for all of them.
   // The emit stage's descriptor is counted before its abort gate, because the gate comes late
@@ -504,6 +531,18 @@ module alr_cabac
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     token_valid && token_ready && (token_kind == SEG_START) |-> init_ready)
   else $error("slice start refused by the range coder");
+
+  // a result offered straight to the merge is stored in the same cycle
+  a_coded_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    coded_valid && !stored_live |-> coded_ready)
+  else $error("result offered to the merge without room in the coded fifo");
+
+  // the copy of a result taken straight is the only entry, and its segment keeps the clock on
+  a_coded_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    head_taken_r |-> (coded_count == 1) && merge_busy)
+  else $error("coded fifo copy of a taken result out of place");
 
   a_token_after_results :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

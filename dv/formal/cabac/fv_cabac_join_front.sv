@@ -265,9 +265,10 @@ module fv_cabac_join_front
     taken_place = '0;
     byp_place   = 8'(bypass_r);
 
-    // coded FIFO
+    // coded FIFO, less the copy of a result the merge has taken
+    if (rst_n) assert (!u_core.head_taken_r || (u_core.u_coded_fifo.count_r == 1));
     for (int slot = 0; slot < 2; slot++) begin
-      if (slot < 32'(u_core.u_coded_fifo.count_r)) begin
+      if ((slot < 32'(u_core.u_coded_fifo.count_r)) && ((slot != 0) || !u_core.head_taken_r)) begin
         held = u_core.u_coded_fifo.mem_r[(32'(u_core.u_coded_fifo.rd_ptr_r)+slot)%2];
         if (held.kind == SEG_BINS) begin
           if (rst_n) assert ((held.count != '0) && (32'(held.count) <= REG_LANES));
@@ -530,7 +531,7 @@ module fv_cabac_join_front
     coded_content = '0;
     byp_content   = '0;
     for (int slot = 0; slot < 2; slot++) begin
-      if (slot < 32'(u_core.u_coded_fifo.count_r)) begin
+      if ((slot < 32'(u_core.u_coded_fifo.count_r)) && ((slot != 0) || !u_core.head_taken_r)) begin
         held          = u_core.u_coded_fifo.mem_r[(32'(u_core.u_coded_fifo.rd_ptr_r)+slot)%2];
         size          = (held.kind == SEG_BINS) ? 8'(held.count) : 8'd1;
         coded_content = coded_content + size;
@@ -605,6 +606,7 @@ module fv_cabac_join_front
           32'(u_core.u_coded_fifo.wr_ptr_r) == (32'(u_core.u_coded_fifo.rd_ptr_r)
           + 32'(u_core.u_coded_fifo.count_r)) % 2);
       `rank_count((u_core.u_reg_fifo.count_r != '0) || (u_core.u_front.index_r == '0));
+      `rank_count(!u_core.head_taken_r || (u_core.u_coded_fifo.count_r == 1));
       `rank_count(!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
     end
   end
