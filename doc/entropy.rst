@@ -209,7 +209,7 @@ Low is kept as a 10-bit register, and the bits shifted out above it form the str
 segment every regular bin adds its addend before its shift, and every bypass bin shifts once and
 then adds the range when its value is 1. With ``S`` the total shift of the segment, the new
 value is ``(low << S) + T``, where ``T`` is the sum of every addend moved up by the shifts that
-follow it. ``T`` does not depend on low and is formed ahead of the loop:
+follow it. ``T`` does not depend on low, and its carry-save pair is formed ahead of the loop:
 
 ============ ==================================================================================
 Stage        Work
@@ -218,10 +218,10 @@ Terms        Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after t
              right by its shift), the value of every bypass run times its range, the position of
              every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush
 Reduce       Every term moved to its position, nine terms reduced to two by carry-save adders
-Half         Bits 22 to 0 of ``T`` by one carry-propagate add
-Update       ``low = (low << S)[9:0] + T[9:0]``, the only loop of stage 3, and bits 45 to 23 of
-             ``T`` beside it
-Chunk        ``(low << S) >> 10`` plus ``T >> 10`` plus the carry out of the update
+Update       ``low = (low << S)[9:0]`` plus bits 9 to 0 of both words of the pair, the only loop
+             of stage 3. Bits 45 to 10 of both words and the two carry bits of the update are
+             kept beside it
+Chunk        ``(low << S) >> 10`` plus bits 45 to 10 of both words plus the carries of the update
 ============ ==================================================================================
 
 The chunk holds the ``S`` new bits of the stream, oldest first, and one bit above them that is
@@ -927,8 +927,8 @@ Job                               Concurrent assertions                    Left 
                                                                            head with its last segment, which
                                                                            no assertion of the merge checks
 ``cabac/cabac_low``               ``alr_cabac_low``: ``a_terms``,          None
-                                  ``a_tree``, ``a_split_add``,
-                                  ``a_low_serial``, ``a_chunk_serial``,
+                                  ``a_tree``, ``a_low_serial``,
+                                  ``a_chunk_serial``,
                                   ``a_shift_bound`` and ``a_chunk_bound``.
                                   Its segment rules as ``a_segment_legal``
 ``cabac/cabac_low_tree``          ``a_tree`` on the terms of every segment The tree for any nine terms and any

@@ -22,7 +22,6 @@ module alr_cabac_low
     output logic [2:0] o_in_flight
 );
 
-  localparam int unsigned HIGH_W = WIDE_W - SPLIT;
   localparam int unsigned TERMS = SEG_SLOTS + SEG_RUNS;
 
   typedef logic [WIDE_W-1:0] wide_t;
@@ -41,23 +40,16 @@ module alr_cabac_low
   wide_t                   sum_nxt;
   wide_t                   carry_nxt;
 
-  // lower half of the total
-  logic                    half_valid_r;
-  logic      [    SPLIT:0] total_low_r;
-  logic      [ HIGH_W-1:0] sum_high_r;
-  logic      [ HIGH_W-1:0] carry_high_r;
-  seg_info_t               half_info_r;
-
   // low update
   logic      [  LOW_W-1:0] low_r;
   logic      [  LOW_W-1:0] low_shifted;
-  logic      [    LOW_W:0] low_sum;
+  logic      [  LOW_W+1:0] low_sum;
   logic                    update_valid_r;
   logic      [  LOW_W-1:0] low_old_r;
-  logic      [CHUNK_W-1:0] total_upper_r;
-  logic                    carry_low_r;
+  logic      [CHUNK_W-1:0] sum_upper_r;
+  logic      [CHUNK_W-1:0] carry_upper_r;
+  logic      [        1:0] carry_low_r;
   seg_info_t               update_info_r;
-  logic      [ HIGH_W-1:0] total_high;
   logic                    restart;
 
   // chunk
@@ -67,7 +59,7 @@ module alr_cabac_low
   logic                    drop;
 
   // sample bytes of I_PCM segments, one register per stage
-  pcm_info_t [        4:0] pcm_r;
+  pcm_info_t [        3:0] pcm_r;
   seg_info_t               chunk_info_r;
   logic      [CHUNK_W-1:0] low_upper;
 
@@ -178,28 +170,10 @@ module alr_cabac_low
     end
   end
 
-  // lower half of the carry-propagate add
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || drop) begin
-      half_valid_r <= 1'b0;
-    end else begin
-      half_valid_r <= reduce_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (reduce_valid_r) begin
-      total_low_r  <= (SPLIT + 1)'(sum_r[SPLIT-1:0]) + (SPLIT + 1)'(carry_r[SPLIT-1:0]);
-      sum_high_r   <= sum_r[WIDE_W-1:SPLIT];
-      carry_high_r <= carry_r[WIDE_W-1:SPLIT];
-      half_info_r  <= reduce_info_r;
-    end
-  end
-
-  // low update, the only loop of this stage, next to the upper half of the add
+  // low update, the only loop of this stage, from the low bits of the carry-save pair
   assign drop = i_flush || i_restore;
-  assign restart = (half_info_r.kind == SEG_START) || ((half_info_r.kind == SEG_PCM)
-      && pcm_r[2].last);
+  assign restart = (reduce_info_r.kind == SEG_START) || ((reduce_info_r.kind == SEG_PCM)
+      && pcm_r[1].last);
 
   always_ff @(posedge i_clk) begin
     if (i_seg_valid) begin
@@ -211,16 +185,13 @@ module alr_cabac_low
     if (reduce_valid_r) begin
       pcm_r[2] <= pcm_r[1];
     end
-    if (half_valid_r) begin
+    if (update_valid_r) begin
       pcm_r[3] <= pcm_r[2];
     end
-    if (update_valid_r) begin
-      pcm_r[4] <= pcm_r[3];
-    end
   end
-  assign low_shifted = (half_info_r.shift >= SHIFT_W'(LOW_W)) ? '0 : low_r << half_info_r.shift;
-  assign low_sum     = {1'b0, low_shifted} + {1'b0, total_low_r[LOW_W-1:0]};
-  assign total_high  = sum_high_r + carry_high_r + HIGH_W'(total_low_r[SPLIT]);
+  assign low_shifted = (reduce_info_r.shift >= SHIFT_W'(LOW_W)) ? '0 : low_r << reduce_info_r.shift;
+  assign low_sum = (LOW_W + 2)'(low_shifted) + (LOW_W + 2)'(sum_r[LOW_W-1:0])
+      + (LOW_W + 2)'(carry_r[LOW_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -230,19 +201,20 @@ module alr_cabac_low
       low_r          <= i_restore_low;
       update_valid_r <= 1'b0;
     end else begin
-      update_valid_r <= half_valid_r;
-      if (half_valid_r) begin
+      update_valid_r <= reduce_valid_r;
+      if (reduce_valid_r) begin
         low_r <= restart ? '0 : low_sum[LOW_W-1:0];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (half_valid_r) begin
+    if (reduce_valid_r) begin
       low_old_r     <= low_r;
-      total_upper_r <= {total_high, total_low_r[SPLIT-1:LOW_W]};
-      carry_low_r   <= low_sum[LOW_W];
-      update_info_r <= half_info_r;
+      sum_upper_r   <= sum_r[WIDE_W-1:LOW_W];
+      carry_upper_r <= carry_r[WIDE_W-1:LOW_W];
+      carry_low_r   <= low_sum[LOW_W+1:LOW_W];
+      update_info_r <= reduce_info_r;
     end
   end
 
@@ -259,7 +231,7 @@ module alr_cabac_low
 
   always_ff @(posedge i_clk) begin
     if (update_valid_r) begin
-      chunk_r      <= low_upper + total_upper_r + CHUNK_W'(carry_low_r);
+      chunk_r      <= low_upper + sum_upper_r + carry_upper_r + CHUNK_W'(carry_low_r);
       chunk_low_r  <= low_r;
       chunk_info_r <= update_info_r;
     end
@@ -269,9 +241,9 @@ module alr_cabac_low
   assign o_chunk = chunk_r;
   assign o_info = chunk_info_r;
   assign o_low = chunk_low_r;
-  assign o_pcm = pcm_r[4];
-  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(half_valid_r)
-      + 3'(update_valid_r) + 3'(chunk_valid_r);
+  assign o_pcm = pcm_r[3];
+  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(update_valid_r)
+      + 3'(chunk_valid_r);
 
 `ifndef SYNTHESIS
   a_shift_bound :
@@ -329,14 +301,11 @@ module alr_cabac_low
   // shadow segments beside the stages
   segment_t  shadow_terms_seg_r;
   segment_t  shadow_reduce_seg_r;
-  segment_t  shadow_half_seg_r;
   seg_info_t shadow_info_r;
   seg_info_t shadow_reduce_info_r;
-  seg_info_t shadow_half_info_r;
   seg_info_t shadow_update_info_r;
   seg_info_t shadow_chunk_info_r;
   wide_t     shadow_total_r;
-  wide_t     shadow_half_total_r;
   wide_t     shadow_update_r;
   wide_t     shadow_chunk_r;
 
@@ -385,7 +354,7 @@ module alr_cabac_low
 
   // bin-serial update of low over the segment, with the flush as two more shifts
   wide_t serial_total;
-  logic  unused_half_info;
+  logic  unused_reduce_seg;
 
   always_comb begin
     logic [IRANGE_W-1:0] addend;
@@ -393,18 +362,18 @@ module alr_cabac_low
     addend       = '0;
     serial_total = wide_t'(low_r);
     for (int run = 0; run < SEG_RUNS; run++) begin
-      run_range = shadow_half_seg_r.lead_range;
+      run_range = shadow_reduce_seg_r.lead_range;
       if (run > 0) begin
-        run_range = shadow_half_seg_r.range_next[run-1];
-        if (shadow_half_seg_r.slot_valid[run-1]) begin
-          addend = shadow_half_seg_r.range[run-1] - (shadow_half_seg_r.range_next[run-1] >> shadow_half_seg_r.shift[run-1]);
-          if (shadow_half_seg_r.lps[run-1]) begin
+        run_range = shadow_reduce_seg_r.range_next[run-1];
+        if (shadow_reduce_seg_r.slot_valid[run-1]) begin
+          addend = shadow_reduce_seg_r.range[run-1] - (shadow_reduce_seg_r.range_next[run-1] >> shadow_reduce_seg_r.shift[run-1]);
+          if (shadow_reduce_seg_r.lps[run-1]) begin
             serial_total = serial_total + wide_t'(addend);
           end
           for (
               int step = 0;
               step < slot_shifts(
-                  1'b1, shadow_half_seg_r.shift[run-1], shadow_half_seg_r.flush[run-1]
+                  1'b1, shadow_reduce_seg_r.shift[run-1], shadow_reduce_seg_r.flush[run-1]
               );
               step++
           ) begin
@@ -413,15 +382,15 @@ module alr_cabac_low
         end
       end
       for (int bin = SEG_BYPASS - 1; bin >= 0; bin--) begin
-        if (bin < 32'(shadow_half_seg_r.run_length[run])) begin
-          serial_total = (serial_total << 1) + (shadow_half_seg_r.run_bins[run][bin] ? wide_t'(run_range) : '0);
+        if (bin < 32'(shadow_reduce_seg_r.run_length[run])) begin
+          serial_total = (serial_total << 1) + (shadow_reduce_seg_r.run_bins[run][bin] ? wide_t'(run_range) : '0);
         end
       end
     end
   end
 
-  assign unused_half_info = ^{shadow_half_seg_r.kind, shadow_half_seg_r.mb_end, shadow_half_seg_r.stop,
-                             shadow_half_seg_r.bin_total, shadow_half_seg_r.slice};
+  assign unused_reduce_seg = ^{shadow_reduce_seg_r.kind, shadow_reduce_seg_r.mb_end, shadow_reduce_seg_r.stop,
+                             shadow_reduce_seg_r.bin_total, shadow_reduce_seg_r.slice};
 
   // fields of the segment that travel beside the stages
   seg_info_t input_info;
@@ -489,12 +458,7 @@ module alr_cabac_low
       shadow_total_r       <= terms_total;
     end
     if (reduce_valid_r) begin
-      shadow_half_seg_r   <= shadow_reduce_seg_r;
-      shadow_half_info_r  <= shadow_reduce_info_r;
-      shadow_half_total_r <= sum_r + carry_r;
-    end
-    if (half_valid_r) begin
-      shadow_update_info_r <= shadow_half_info_r;
+      shadow_update_info_r <= shadow_reduce_info_r;
       shadow_update_r      <= serial_total;
     end
     if (update_valid_r) begin
@@ -513,30 +477,24 @@ module alr_cabac_low
     reduce_valid_r |-> (sum_r + carry_r == shadow_total_r) && (reduce_info_r == shadow_reduce_info_r))
   else $error("carry-save pair differs from the sum of the terms");
 
-  a_split_add :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    half_valid_r |-> ({total_high, total_low_r[SPLIT-1:0]} == shadow_half_total_r)
-        && (half_info_r == shadow_half_info_r))
-  else $error("split add differs from the carry-save pair");
-
   a_pcm_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    half_valid_r |-> (pcm_r[2].pcm == shadow_half_seg_r.pcm)
-        && (pcm_r[2].last == shadow_half_seg_r.pcm_last))
+    reduce_valid_r |-> (pcm_r[1].pcm == shadow_reduce_seg_r.pcm)
+        && (pcm_r[1].last == shadow_reduce_seg_r.pcm_last))
   else $error("sample byte separated from its segment");
 
   a_low_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
     update_valid_r |-> (low_r == (((update_info_r.kind == SEG_START)
-        || ((update_info_r.kind == SEG_PCM) && pcm_r[3].last)) ? '0
-        : shadow_update_r[LOW_W-1:0])))
+        || ((update_info_r.kind == SEG_PCM) && pcm_r[2].last)) ? '0
+        : shadow_update_r[LOW_W-1:0])) && (update_info_r == shadow_update_info_r))
   else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_update_r[LOW_W-1:0]);
 
   a_chunk_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
     chunk_valid_r |-> (chunk_r == shadow_chunk_r[WIDE_W-1:LOW_W])
         && (chunk_low_r == (((chunk_info_r.kind == SEG_START)
-        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[4].last)) ? '0
+        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[3].last)) ? '0
         : shadow_chunk_r[LOW_W-1:0])) && (chunk_info_r == shadow_chunk_info_r))
   else
     $error(

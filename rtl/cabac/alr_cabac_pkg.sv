@@ -25,7 +25,6 @@ package alr_cabac_pkg;
   localparam int unsigned SHIFT_W = $clog2(SHIFT_MAX + 1);
   localparam int unsigned WIDE_W = LOW_W + SHIFT_MAX + 1;
   localparam int unsigned CHUNK_W = WIDE_W - LOW_W;
-  localparam int unsigned SPLIT = 23;
   localparam int unsigned PRODUCT_W = IRANGE_W + SEG_BYPASS;
   localparam int unsigned TAIL_W = SHIFT_MAX + 1;
   localparam int unsigned TAIL_LEN_W = $clog2(TAIL_W + 1);

@@ -23,7 +23,6 @@ module fv_cabac_low
   // the segment beside each stage
   segment_t                terms_seg_r;
   segment_t                reduce_seg_r;
-  segment_t                half_seg_r;
   segment_t                update_seg_r;
   segment_t                chunk_seg_r;
 
@@ -31,7 +30,6 @@ module fv_cabac_low
   // merged before the solver runs. A copy formed from a register of the segment leaves two
   // multipliers that the solver cannot match in minutes.
   terms_t                  spec_terms_r;
-  wide_t                   half_sum_r;
 
   // low, stepped when the segment updates low
   logic      [  LOW_W-1:0] ref_low_r;
@@ -43,7 +41,6 @@ module fv_cabac_low
   logic                    terms_match;
   logic                    tree_match;
   logic                    reduce_match;
-  logic                    half_match;
   logic                    update_match;
   logic                    chunk_match;
 
@@ -77,26 +74,22 @@ module fv_cabac_low
       reduce_seg_r <= terms_seg_r;
     end
     if (u_low.reduce_valid_r) begin
-      half_seg_r <= reduce_seg_r;
-      half_sum_r <= u_low.sum_r + u_low.carry_r;
-    end
-    if (u_low.half_valid_r) begin
-      update_seg_r <= half_seg_r;
+      update_seg_r <= reduce_seg_r;
     end
     if (u_low.update_valid_r) begin
       chunk_seg_r <= update_seg_r;
     end
   end
 
-  assign ref_wide = (wide_t'(ref_low_r) << total_shift(half_seg_r)) + half_sum_r;
+  assign ref_wide = (wide_t'(ref_low_r) << total_shift(reduce_seg_r)) + u_low.sum_r + u_low.carry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ref_low_r <= '0;
-    end else if (u_low.half_valid_r) begin
-      ref_low_r <= (half_seg_r.kind == SEG_START) ? '0 : ref_wide[LOW_W-1:0];
+    end else if (u_low.reduce_valid_r) begin
+      ref_low_r <= (reduce_seg_r.kind == SEG_START) ? '0 : ref_wide[LOW_W-1:0];
     end
-    if (u_low.half_valid_r) begin
+    if (u_low.reduce_valid_r) begin
       ref_low_old_r <= ref_low_r;
       ref_update_r  <= ref_wide;
     end
@@ -133,18 +126,12 @@ module fv_cabac_low
 
     reduce_match = !u_low.reduce_valid_r || info_match(u_low.reduce_info_r, reduce_seg_r);
 
-    half_match   = 1'b1;
-    if (u_low.half_valid_r) begin
-      half_match &= info_match(u_low.half_info_r, half_seg_r);
-      half_match &= {u_low.total_high, u_low.total_low_r[SPLIT-1:0]} == half_sum_r;
-    end
-
     update_match = 1'b1;
     if (u_low.update_valid_r) begin
       update_match &= info_match(u_low.update_info_r, update_seg_r);
       update_match &= u_low.low_old_r == ref_low_old_r;
-      update_match &= (u_low.low_upper + u_low.total_upper_r + CHUNK_W'(u_low.carry_low_r))
-                   == ref_update_r[WIDE_W-1:LOW_W];
+      update_match &= (u_low.low_upper + u_low.sum_upper_r + u_low.carry_upper_r
+                       + CHUNK_W'(u_low.carry_low_r)) == ref_update_r[WIDE_W-1:LOW_W];
     end
 
     chunk_match = 1'b1;
@@ -173,7 +160,6 @@ module fv_cabac_low
       assert (terms_match);
       assert (tree_match);
       assert (reduce_match);
-      assert (half_match);
       assert (u_low.low_r == ref_low_r);
       assert (update_match);
       assert (chunk_match);
