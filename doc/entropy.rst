@@ -218,10 +218,8 @@ Terms        Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after t
              right by its shift), the value of every bypass run times its range, the position of
              every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush
 Reduce       Every term moved to its position, nine terms reduced to two by carry-save adders
-Update       ``low = (low << S)[9:0]`` plus bits 9 to 0 of both words of the pair, the only loop
-             of stage 3. Bits 45 to 10 of both words and the two carry bits of the update are
-             kept beside it
-Chunk        ``(low << S) >> 10`` plus bits 45 to 10 of both words plus the carries of the update
+Update       ``(low << S) + T`` by one add of the shifted low and both words of the pair. Bits 9
+             to 0 are the new low, the only loop of stage 3, and bits 45 to 10 are the chunk
 ============ ==================================================================================
 
 The chunk holds the ``S`` new bits of the stream, oldest first, and one bit above them that is

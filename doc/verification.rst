@@ -1558,7 +1558,7 @@ repeated or moved by the glue changes a bit of the stream that the harness follo
      - ``cabac_merge``
    * - ``fv_cabac_join_low``
      - low update
-     - The four valid stages and the count in flight of the RTL, with the bits of the segment in
+     - The three valid stages and the count in flight of the RTL, with the bits of the segment in
        bin order as the chunk
      - ``cabac_low`` and the ``cabac_low_*`` jobs
    * - ``fv_cabac_join_emit``
@@ -1612,7 +1612,7 @@ that the data does not enter it.
        without a stall and stays within 86, so the merge has the whole slice by cycle 93.
    * - ``desc``
      - ``fv_cabac_join_desc`` follows one bit of the segments, chosen freely, to the packer. The
-       descriptor FIFO, the emit stage, the four low stages and the merge's segment hold the bits
+       descriptor FIFO, the emit stage, the three low stages and the merge's segment hold the bits
        from their place on, the marks sit at the ends of their macroblocks, the counts of marks,
        verdicts and macroblocks agree, and the FIFO count plus the items in flight stays within
        the credit.

@@ -40,28 +40,17 @@ module alr_cabac_low
   wide_t                   sum_nxt;
   wide_t                   carry_nxt;
 
-  // low update
-  logic      [  LOW_W-1:0] low_r;
-  logic      [  LOW_W-1:0] low_shifted;
-  logic      [  LOW_W+1:0] low_sum;
-  logic                    update_valid_r;
-  logic      [  LOW_W-1:0] low_old_r;
-  logic      [CHUNK_W-1:0] sum_upper_r;
-  logic      [CHUNK_W-1:0] carry_upper_r;
-  logic      [        1:0] carry_low_r;
-  seg_info_t               update_info_r;
-  logic                    restart;
-
-  // chunk
+  // low update and chunk
   logic                    chunk_valid_r;
+  logic      [  LOW_W-1:0] low_r;
   logic      [CHUNK_W-1:0] chunk_r;
-  logic      [  LOW_W-1:0] chunk_low_r;
+  seg_info_t               chunk_info_r;
+  wide_t                   low_wide;
+  logic                    restart;
   logic                    drop;
 
   // sample bytes of I_PCM segments, one register per stage
-  pcm_info_t [        3:0] pcm_r;
-  seg_info_t               chunk_info_r;
-  logic      [CHUNK_W-1:0] low_upper;
+  pcm_info_t [        2:0] pcm_r;
 
   // three to two
   function automatic logic [1:0][WIDE_W-1:0] compress(wide_t first, wide_t second, wide_t third);
@@ -170,10 +159,12 @@ module alr_cabac_low
     end
   end
 
-  // low update, the only loop of this stage, from the low bits of the carry-save pair
+  // Low update and chunk as one add. Its bits 9 to 0 are the only loop of the stage, and the
+  // bits above them leave low, with the carry into the bits before them on top.
   assign drop = i_flush || i_restore;
   assign restart = (reduce_info_r.kind == SEG_START) || ((reduce_info_r.kind == SEG_PCM)
       && pcm_r[1].last);
+  assign low_wide = (wide_t'(low_r) << reduce_info_r.shift) + sum_r + carry_r;
 
   always_ff @(posedge i_clk) begin
     if (i_seg_valid) begin
@@ -185,65 +176,36 @@ module alr_cabac_low
     if (reduce_valid_r) begin
       pcm_r[2] <= pcm_r[1];
     end
-    if (update_valid_r) begin
-      pcm_r[3] <= pcm_r[2];
-    end
   end
-  assign low_shifted = (reduce_info_r.shift >= SHIFT_W'(LOW_W)) ? '0 : low_r << reduce_info_r.shift;
-  assign low_sum = (LOW_W + 2)'(low_shifted) + (LOW_W + 2)'(sum_r[LOW_W-1:0])
-      + (LOW_W + 2)'(carry_r[LOW_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      low_r          <= '0;
-      update_valid_r <= 1'b0;
+      low_r         <= '0;
+      chunk_valid_r <= 1'b0;
     end else if (i_restore) begin
-      low_r          <= i_restore_low;
-      update_valid_r <= 1'b0;
+      low_r         <= i_restore_low;
+      chunk_valid_r <= 1'b0;
     end else begin
-      update_valid_r <= reduce_valid_r;
+      chunk_valid_r <= reduce_valid_r;
       if (reduce_valid_r) begin
-        low_r <= restart ? '0 : low_sum[LOW_W-1:0];
+        low_r <= restart ? '0 : low_wide[LOW_W-1:0];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (reduce_valid_r) begin
-      low_old_r     <= low_r;
-      sum_upper_r   <= sum_r[WIDE_W-1:LOW_W];
-      carry_upper_r <= carry_r[WIDE_W-1:LOW_W];
-      carry_low_r   <= low_sum[LOW_W+1:LOW_W];
-      update_info_r <= reduce_info_r;
-    end
-  end
-
-  // bits leaving low, with the carry into the bits before them on top
-  assign low_upper = CHUNK_W'((wide_t'(low_old_r) << update_info_r.shift) >> LOW_W);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || drop) begin
-      chunk_valid_r <= 1'b0;
-    end else begin
-      chunk_valid_r <= update_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (update_valid_r) begin
-      chunk_r      <= low_upper + sum_upper_r + carry_upper_r + CHUNK_W'(carry_low_r);
-      chunk_low_r  <= low_r;
-      chunk_info_r <= update_info_r;
+      chunk_r      <= low_wide[WIDE_W-1:LOW_W];
+      chunk_info_r <= reduce_info_r;
     end
   end
 
   assign o_chunk_valid = chunk_valid_r;
-  assign o_chunk = chunk_r;
-  assign o_info = chunk_info_r;
-  assign o_low = chunk_low_r;
-  assign o_pcm = pcm_r[3];
-  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(update_valid_r)
-      + 3'(chunk_valid_r);
+  assign o_chunk       = chunk_r;
+  assign o_info        = chunk_info_r;
+  assign o_low         = low_r;
+  assign o_pcm         = pcm_r[2];
+  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(chunk_valid_r);
 
 `ifndef SYNTHESIS
   a_shift_bound :
@@ -303,10 +265,8 @@ module alr_cabac_low
   segment_t  shadow_reduce_seg_r;
   seg_info_t shadow_info_r;
   seg_info_t shadow_reduce_info_r;
-  seg_info_t shadow_update_info_r;
   seg_info_t shadow_chunk_info_r;
   wide_t     shadow_total_r;
-  wide_t     shadow_update_r;
   wide_t     shadow_chunk_r;
 
   function automatic int unsigned slot_shifts(logic valid, logic [RENORM_W-1:0] shift, logic flush);
@@ -458,12 +418,8 @@ module alr_cabac_low
       shadow_total_r       <= terms_total;
     end
     if (reduce_valid_r) begin
-      shadow_update_info_r <= shadow_reduce_info_r;
-      shadow_update_r      <= serial_total;
-    end
-    if (update_valid_r) begin
-      shadow_chunk_info_r <= shadow_update_info_r;
-      shadow_chunk_r      <= shadow_update_r;
+      shadow_chunk_info_r <= shadow_reduce_info_r;
+      shadow_chunk_r      <= serial_total;
     end
   end
 
@@ -485,17 +441,15 @@ module alr_cabac_low
 
   a_low_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    update_valid_r |-> (low_r == (((update_info_r.kind == SEG_START)
-        || ((update_info_r.kind == SEG_PCM) && pcm_r[2].last)) ? '0
-        : shadow_update_r[LOW_W-1:0])) && (update_info_r == shadow_update_info_r))
-  else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_update_r[LOW_W-1:0]);
+    chunk_valid_r |-> (low_r == (((chunk_info_r.kind == SEG_START)
+        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[2].last)) ? '0
+        : shadow_chunk_r[LOW_W-1:0])))
+  else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_chunk_r[LOW_W-1:0]);
 
   a_chunk_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
     chunk_valid_r |-> (chunk_r == shadow_chunk_r[WIDE_W-1:LOW_W])
-        && (chunk_low_r == (((chunk_info_r.kind == SEG_START)
-        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[3].last)) ? '0
-        : shadow_chunk_r[LOW_W-1:0])) && (chunk_info_r == shadow_chunk_info_r))
+        && (chunk_info_r == shadow_chunk_info_r))
   else
     $error(
         "chunk %0h differs from the bin-serial update %0h", chunk_r, shadow_chunk_r[WIDE_W-1:LOW_W]

@@ -23,7 +23,6 @@ module fv_cabac_low
   // the segment beside each stage
   segment_t                terms_seg_r;
   segment_t                reduce_seg_r;
-  segment_t                update_seg_r;
   segment_t                chunk_seg_r;
 
   // The expected terms are formed from the same input as the design's, so that equal logic is
@@ -34,14 +33,11 @@ module fv_cabac_low
   // low, stepped when the segment updates low
   logic      [  LOW_W-1:0] ref_low_r;
   wide_t                   ref_wide;
-  logic      [  LOW_W-1:0] ref_low_old_r;
-  wide_t                   ref_update_r;
   wide_t                   ref_chunk_r;
 
   logic                    terms_match;
   logic                    tree_match;
   logic                    reduce_match;
-  logic                    update_match;
   logic                    chunk_match;
 
   alr_cabac_low u_low (
@@ -74,10 +70,7 @@ module fv_cabac_low
       reduce_seg_r <= terms_seg_r;
     end
     if (u_low.reduce_valid_r) begin
-      update_seg_r <= reduce_seg_r;
-    end
-    if (u_low.update_valid_r) begin
-      chunk_seg_r <= update_seg_r;
+      chunk_seg_r <= reduce_seg_r;
     end
   end
 
@@ -90,11 +83,7 @@ module fv_cabac_low
       ref_low_r <= (reduce_seg_r.kind == SEG_START) ? '0 : ref_wide[LOW_W-1:0];
     end
     if (u_low.reduce_valid_r) begin
-      ref_low_old_r <= ref_low_r;
-      ref_update_r  <= ref_wide;
-    end
-    if (u_low.update_valid_r) begin
-      ref_chunk_r <= ref_update_r;
+      ref_chunk_r <= ref_wide;
     end
   end
 
@@ -126,15 +115,7 @@ module fv_cabac_low
 
     reduce_match = !u_low.reduce_valid_r || info_match(u_low.reduce_info_r, reduce_seg_r);
 
-    update_match = 1'b1;
-    if (u_low.update_valid_r) begin
-      update_match &= info_match(u_low.update_info_r, update_seg_r);
-      update_match &= u_low.low_old_r == ref_low_old_r;
-      update_match &= (u_low.low_upper + u_low.sum_upper_r + u_low.carry_upper_r
-                       + CHUNK_W'(u_low.carry_low_r)) == ref_update_r[WIDE_W-1:LOW_W];
-    end
-
-    chunk_match = 1'b1;
+    chunk_match  = 1'b1;
     if (chunk_valid) begin
       chunk_match &= info_match(info, chunk_seg_r);
       chunk_match &= chunk == ref_chunk_r[WIDE_W-1:LOW_W];
@@ -161,7 +142,6 @@ module fv_cabac_low
       assert (tree_match);
       assert (reduce_match);
       assert (u_low.low_r == ref_low_r);
-      assert (update_match);
       assert (chunk_match);
     end
   end
