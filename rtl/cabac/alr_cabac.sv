@@ -97,6 +97,9 @@ module alr_cabac
   logic                                         desc_valid;
   logic                                         desc_pop;
   desc_t                                        desc_head;
+  logic                                         desc_keep;
+  logic                                         pack_desc_valid;
+  desc_t                                        pack_desc;
   logic        [              DESC_COUNT_W-1:0] desc_count;
   logic                                         pack_busy;
   logic                                         item_push;
@@ -353,7 +356,7 @@ module alr_cabac
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(desc_push),
+      .i_valid(desc_keep),
       .o_ready(desc_ready),
       .i_data (desc_in),
       .o_valid(desc_valid),
@@ -362,14 +365,20 @@ module alr_cabac
       .o_count(desc_count)
   );
 
+  // An empty FIFO passes the emit stage's descriptor straight to the packer, and keeps it only
+  // when the packer does not finish it in this cycle.
+  assign pack_desc_valid = desc_valid || desc_push;
+  assign pack_desc       = desc_valid ? desc_head : desc_in;
+  assign desc_keep       = desc_push && (desc_valid || !desc_pop);
+
   alr_cabac_pack u_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
       .i_restore   (settle),
-      .i_desc_valid(desc_valid),
+      .i_desc_valid(pack_desc_valid),
       .o_desc_pop  (desc_pop),
-      .i_desc      (desc_head),
+      .i_desc      (pack_desc),
       .i_out_ready (item_ready),
       .o_out_valid (item_push),
       .o_out_item  (item),

@@ -54,6 +54,7 @@ module alr_cabac_hold
   logic                                            write;
   logic                                            side_push;
   logic                                            direct;
+  logic                                            pass;
   logic                                            read;
   logic                                            mark;
   logic        [             1:0]                  bank_en;
@@ -70,6 +71,8 @@ module alr_cabac_hold
   logic                                            fifo_push;
   out_item_t                                       fifo_item;
   logic                                            fifo_ready;
+  logic                                            fifo_valid;
+  out_item_t                                       fifo_head;
   logic        [ OUT_COUNT_W-1:0]                  fifo_count;
 
   // Data of a macroblock without a verdict goes to the RAM, and so does every item behind it
@@ -87,8 +90,11 @@ module alr_cabac_hold
   // a full RAM can only hold committed data in front, which leaves once alr_nal takes it
   assign o_item_ready = ram_empty ? fifo_ready : (!conflict && side_ready && (32'(held_r) < WORDS));
 
+  // Data that arrives with the commit of its macroblock is committed already. An item that goes
+  // straight on while the output FIFO is empty passes it, so it can leave with the commit.
   assign take = i_item_valid && o_item_ready;
-  assign direct = take && ram_empty && (!open || (i_item.kind != OUT_DATA));
+  assign direct = take && ram_empty && (!open || i_commit || (i_item.kind != OUT_DATA));
+  assign pass = direct && (fifo_count == '0);
   assign write = take && !direct;
   assign side_push = write && (i_item.kind != OUT_DATA);
   assign mark = take && (i_item.kind == OUT_MB_MARK);
@@ -194,7 +200,7 @@ module alr_cabac_hold
 
   always_comb begin
     fifo_item = i_item;
-    fifo_push = direct;
+    fifo_push = direct && !(pass && i_out_ready);
     if (read_pending_r) begin
       fifo_push = 1'b1;
       if (read_word[HOLD_WORD_W-1]) begin
@@ -210,6 +216,9 @@ module alr_cabac_hold
     end
   end
 
+  assign o_out_valid = fifo_valid || pass;
+  assign o_out_item  = fifo_valid ? fifo_head : i_item;
+
   alr_fifo #(
       .WIDTH($bits(out_item_t)),
       .DEPTH(OUT_FIFO_DEPTH)
@@ -220,15 +229,15 @@ module alr_cabac_hold
       .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (fifo_item),
-      .o_valid(o_out_valid),
+      .o_valid(fifo_valid),
       .i_ready(i_out_ready),
-      .o_data (o_out_item),
+      .o_data (fifo_head),
       .o_count(fifo_count)
   );
 
   assign o_idle = ram_empty && (side_count == '0) && (fifo_count == '0);
-  // a commit cycle is clocked by the emit stage, which makes the verdict
-  assign o_busy = read || read_pending_r || (o_out_valid && i_out_ready) || i_drop;
+  // a commit cycle is clocked by the emit stage, which makes the verdict, and a pass by the take
+  assign o_busy = read || read_pending_r || (fifo_valid && i_out_ready) || i_drop;
 
 `ifndef SYNTHESIS
   a_pointers :
@@ -243,7 +252,7 @@ module alr_cabac_hold
 
   a_no_uncommitted_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    direct && (i_item.kind == OUT_DATA) |-> !open)
+    direct && (i_item.kind == OUT_DATA) |-> !open || i_commit)
   else $error("data of an uncommitted macroblock passed the hold");
 
   a_push_room :
@@ -253,6 +262,11 @@ module alr_cabac_hold
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(direct && read_pending_r))
   else $error("two items pushed into the output fifo at once");
+
+  a_pass_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    pass && !i_out_ready |-> fifo_push)
+  else $error("item passed to the output lost while stalled");
 
   a_side_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) side_pop |-> side_valid)
