@@ -54,6 +54,7 @@ module alr_cabac_hold
   logic                                            write;
   logic                                            side_push;
   logic                                            direct;
+  logic                                            settled;
   logic                                            pass;
   logic                                            read;
   logic                                            mark;
@@ -90,11 +91,13 @@ module alr_cabac_hold
   // a full RAM can only hold committed data in front, which leaves once alr_nal takes it
   assign o_item_ready = ram_empty ? fifo_ready : (!conflict && side_ready && (32'(held_r) < WORDS));
 
-  // Data that arrives with the commit of its macroblock is committed already. An item that goes
-  // straight on while the output FIFO is empty passes it, so it can leave with the commit.
+  // Data that arrives with the commit of its macroblock goes straight on as well. An item that
+  // goes straight on while the output FIFO is empty passes it, except in that commit cycle,
+  // because the commit comes late from the limit compare of the emit stage.
   assign take = i_item_valid && o_item_ready;
-  assign direct = take && ram_empty && (!open || i_commit || (i_item.kind != OUT_DATA));
-  assign pass = direct && (fifo_count == '0);
+  assign settled = !open || (i_item.kind != OUT_DATA);
+  assign direct = take && ram_empty && (settled || i_commit);
+  assign pass = take && ram_empty && settled && (fifo_count == '0);
   assign write = take && !direct;
   assign side_push = write && (i_item.kind != OUT_DATA);
   assign mark = take && (i_item.kind == OUT_MB_MARK);

@@ -131,8 +131,8 @@ module fv_cabac_join_desc
   logic  [7:0] stalls_r;
   logic  [7:0] cycle_r;
 
-  assign desc_take  = u_core.desc_valid && u_core.desc_pop;
-  assign desc       = u_core.desc_head;
+  assign desc_take  = u_core.pack_desc_valid && u_core.desc_pop;
+  assign desc       = u_core.pack_desc;
   assign desc_after = desc_bits_r + 5'(desc.tail_length);
   assign stall      = u_core.u_merge.stall || u_core.u_pack.stall;
 
@@ -404,8 +404,9 @@ module fv_cabac_join_desc
           assert (desc.tail[TAIL_W-1-32'(5'(position_r)-desc_bits_r)] == followed_r);
         end
       end
+      // a mark is taken in the cycle of its verdict at the earliest
       if (desc_take && desc.mark) begin
-        assert (marks_r < commits_r);
+        assert (32'(marks_r) < 32'(commits_r) + 32'(verdict_valid));
         if (desc.kind == DESC_END) begin
           assert (stopped_r && (marks_r == stop_mb_r));
           assert (desc_bits_r == issued_r + 5'd1);
