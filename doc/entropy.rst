@@ -397,13 +397,20 @@ many cycles as the packer needs for the descriptors of the aborted macroblock, u
 at most about 1,000 when a descriptor holds an outstanding run near the final-bit limit. A group
 offered by ``alr_se`` may be withdrawn after an abort verdict.
 
+An empty descriptor FIFO hands the emit stage's descriptor to the packer in the cycle it is made,
+and keeps it only when the packer does not finish it in that cycle.
+
 The output hold sits between the packer and the output FIFO. Every packer item is first placed
 in a one-entry item register, whose ready towards the packer is high when it is empty or the
 hold takes its item. The hold's own ready is formed from registers only, so the register passes
 one item per cycle, and no path runs from the descriptor FIFO through the packer into the
 enables of the hold RAM. The hold counts the commit verdicts that are ahead of the marks it has
 taken. An ``OUT_DATA`` item taken while no commit verdict is ahead belongs to a macroblock that
-can still be aborted and is written into the hold RAM, and so is every item behind it until the RAM is empty again. A mark
+can still be aborted and is written into the hold RAM, unless its commit verdict comes in the
+same cycle, and so is every item behind it until the RAM is empty again. An item that goes
+straight on, or a word read from the RAM, while the output FIFO is empty is offered to
+``alr_nal`` in the same cycle and enters the FIFO only if it is not taken. Data that goes straight on in the cycle of its commit
+verdict enters the FIFO, because the verdict comes late from the limit compare. A mark
 or slice item in the RAM is a flag word, and the item itself waits in a side FIFO of 4 entries.
 The hold keeps a commit address. Everything written while the packer's macroblock is committed
 lies in front of it, and a commit verdict or a slice item moves it to the write address. Every
@@ -414,7 +421,7 @@ entry address, so a read and a write meet on one bank only when their parities a
 write then waits one cycle. The write, commit and read addresses carry one bit above the RAM
 address, so a RAM whose 2,048 words are all in use is told from an empty one, whether its words
 are committed or not. An abort moves the write address back to the commit address. A mark
-is made only after its macroblock has been committed, and slice items lie between macroblocks,
+is made no earlier than the cycle in which its macroblock is committed, and slice items lie between macroblocks,
 so neither ever belongs to an aborted macroblock. The 2,048 words hold at least 2,048 bytes.
 A macroblock without a verdict leaves at most ``MB_FINAL_LIMIT`` bits in the hold
 (``MB_LIMIT_BITS`` of its own and the ``MB_RUN_SAFE`` of the longest run that can become final

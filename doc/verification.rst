@@ -1350,8 +1350,8 @@ into the parts below, and the table gives the state of each.
      - proved, in ``make formal``
    * - c
      - From the merge to the packer, the descriptors hold the bits of the segments in order and
-       the stop bit, each mark follows the last bit and the verdict of its macroblock, the slice
-       end carries the bin count, and the descriptor FIFO never overflows
+       the stop bit, each mark follows the last bit of its macroblock and comes no earlier than
+       its verdict, the slice end carries the bin count, and the descriptor FIFO never overflows
      - ``cabac_join/desc``
      - proved, in ``make formal``
    * - c

@@ -92,12 +92,13 @@ module alr_cabac_hold
   assign o_item_ready = ram_empty ? fifo_ready : (!conflict && side_ready && (32'(held_r) < WORDS));
 
   // Data that arrives with the commit of its macroblock goes straight on as well. An item that
-  // goes straight on while the output FIFO is empty passes it, except in that commit cycle,
-  // because the commit comes late from the limit compare of the emit stage.
+  // goes straight on, or a word read, while the output FIFO is empty passes it. Data in its
+  // commit cycle does not, because the commit comes late from the limit compare of the emit
+  // stage.
   assign take = i_item_valid && o_item_ready;
   assign settled = !open || (i_item.kind != OUT_DATA);
   assign direct = take && ram_empty && (settled || i_commit);
-  assign pass = take && ram_empty && settled && (fifo_count == '0);
+  assign pass = ((take && ram_empty && settled) || read_pending_r) && (fifo_count == '0);
   assign write = take && !direct;
   assign side_push = write && (i_item.kind != OUT_DATA);
   assign mark = take && (i_item.kind == OUT_MB_MARK);
@@ -203,7 +204,7 @@ module alr_cabac_hold
 
   always_comb begin
     fifo_item = i_item;
-    fifo_push = direct && !(pass && i_out_ready);
+    fifo_push = direct;
     if (read_pending_r) begin
       fifo_push = 1'b1;
       if (read_word[HOLD_WORD_W-1]) begin
@@ -217,10 +218,13 @@ module alr_cabac_hold
         fifo_item.mb_addr = held_mb_r;
       end
     end
+    if (pass && i_out_ready) begin
+      fifo_push = 1'b0;
+    end
   end
 
   assign o_out_valid = fifo_valid || pass;
-  assign o_out_item  = fifo_valid ? fifo_head : i_item;
+  assign o_out_item  = fifo_valid ? fifo_head : fifo_item;
 
   alr_fifo #(
       .WIDTH($bits(out_item_t)),
