@@ -1044,7 +1044,7 @@ Before the coder saved its contexts at a macroblock's first group, its first byt
 cycles after the reset at the earliest, and the bounded check passed step 19 but did not finish
 step 20, about the first step at which a followed bit can be compared (runs below). On the
 present coder, frame 18 took 2 min 9 s with the AIG and frame 19 had not finished 12 min later,
-and a slice took up to 30 cycles in the Verilator run below. The job is therefore kept under
+and a slice took up to 29 cycles in the Verilator run below. The job is therefore kept under
 ``dv/formal/cabac/open`` and is not part of ``make formal``, and the requirement of a miter over
 12 bins is not met. The split of the statement into parts, the three further jobs under
 ``open`` and what each has shown are described under Formal proofs in the verification manual.
@@ -1084,7 +1084,7 @@ job as the concurrent assertions ``a_miter_bit``, ``a_miter_slice``, ``a_miter_m
 ``a_miter_deadline`` (both slices end within 160 cycles) and ``a_miter_commit``. A run of 4,000
 slices compared 70,696 stream bits, of which the followed bit fell inside the stream in 1,727
 slices. The longest slice took 85 cycles including the 58-cycle initialization of the one-bin
-coder, and the four-bin coder took up to 30 cycles without its own initialization (53 cycles
+coder, and the four-bin coder took up to 29 cycles without its own initialization (53 cycles
 before it saved its contexts at a macroblock's first group). This is a simulation with random
 inputs and does not replace a proof.
 
