@@ -202,6 +202,12 @@ ends after the bin that closes a macroblock and its run, so every macroblock end
 a segment. A group leaves the FIFO when its last bin and that bin's run are taken. A slice
 token forms a segment of its own.
 
+While the FIFO holds nothing ahead of it, a group of results is offered to the merge in the
+cycle it leaves stage 2, and it is written to the FIFO as well. If the merge takes the whole
+group in that cycle, the copy is popped in the next cycle and is never offered again. The
+write enables of the FIFO therefore do not wait for the merge's late decision. Slice tokens
+always pass through the FIFO, because their valid comes late from the front.
+
 Low update
 ~~~~~~~~~~
 
