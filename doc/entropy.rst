@@ -503,24 +503,25 @@ prints, from the run made on the present RTL.
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
 Stage 2 range register and results            ``u_hpc.u_range``           +177.0 ps
-Stage 1 window                                ``u_hpc.u_window``          +358.9 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +363.8 ps
+Stage 1 window                                ``u_hpc.u_window``          +322.5 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +319.5 ps
 Front                                         ``u_front``                 +922.4 ps
 Bypass merge                                  ``u_merge``                 +274.1 ps
-Low update, terms, reduction and chunk        ``u_low``                   +820.6 ps
+Low update, terms and reduction              ``u_low``                   +742.3 ps
 Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
-Bit packer and marks                          ``u_pack``                  +443.8 ps
-Output hold and output FIFO                   ``u_hold``                  +567.1 ps
-Descriptor FIFO                               ``u_desc_fifo``             +456.4 ps
+Bit packer and marks                          ``u_pack``                  +440.6 ps
+Output hold and output FIFO                   ``u_hold``                  +570.4 ps
+Descriptor FIFO                               ``u_desc_fifo``             +453.1 ps
 Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +185.2 ps
-Worst, output ports included                                              +177.0 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +158.5 ps
+Worst, output ports included                                              +158.5 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 147,788 cells and
-21,136 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path lies in
-the stage 2 range loop, and the worst path to a port runs from the emit stage's
-``desc_final_r`` to ``o_idle``. Earlier runs missed on two paths, both fixed in the RTL:
+The timing target is met with no failing endpoint. The netlist has 147,080 cells and
+21,018 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
+from the packer's ``started_r`` through the item register's ready and the hold to ``o_busy``,
+and the worst path between registers lies in the stage 2 range loop (+177.0 ps). Earlier runs
+missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -545,18 +546,18 @@ QP takes the 16 frames of the throughput list (verification manual, Throughput f
 === ==================
 QP  Enable duty
 === ==================
-12  95.0% (96.0%)
-22  92.2% (94.8%)
-27  88.5% (92.6%)
-37  79.6% (87.4%)
-51  60.4% (76.4%)
+12  94.9% (95.8%)
+22  91.9% (94.6%)
+27  88.0% (92.0%)
+37  78.7% (86.6%)
+51  59.0% (74.5%)
 === ==================
 
-At QP 22 the coder takes 3.61 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.63 bins per cycle, so that target is met. The duty target at QP 37
 is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
-``uniform_37`` with 1,448.5 bins per macroblock at 4.29 bins per cycle and ``quadrants_37`` with
-552.4 at 3.77, and the coder is clocked for most of their window. The other seven are bound by
-the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.41 bins
+``uniform_37`` with 1,448.5 bins per macroblock at 4.32 bins per cycle and ``quadrants_37`` with
+552.4 at 3.81, and the coder is clocked for most of their window. The other seven are bound by
+the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.49 bins
 per cycle). A clocked cycle always takes a step (see Abort, idle and clock enable), and most
 take a transfer from ``alr_se``, so the clocked cycles of a frame bound by the pixel pipeline
 follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cycles in which
@@ -703,7 +704,7 @@ Job                                     Property, engine and depth              
                                         bin. Induction of depth 1 in two tasks, smtbmc
                                         bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
-                                        the rules below. The terms stage holds the      15 s
+                                        the rules below. The terms stage holds the      5 s
                                         addends, run products and positions of its
                                         segment and a total shift of at most 35, the
                                         reduce stage is the tree of
@@ -791,14 +792,14 @@ Job                                     Property, engine and depth              
                                         has the value of the stream's bit. Induction of
                                         depth 1 in two tasks, smtbmc bitwuzla
 ``cabac/cabac_join``                    The glue of ``alr_cabac`` over stand-ins of     proved,
-                                        the proved stages: the FIFO, the path to the    449 s
+                                        the proved stages: the FIFO, the path to the    133 s
                                         merge and progress to it within 93 cycles, the
                                         path to the packer with one freely chosen bit
                                         and the bit count, the path through the hold,
                                         and progress from the merge's stand-in to the
                                         output by a rank, see Coder miter. Induction of
                                         depth 1, smtbmc bitwuzla, and bounded checks of
-                                        depth 44 and 24 (the full hold), abc bmc3
+                                        depth 35 and 24 (the full hold), abc bmc3
 ``cabac/open/cabac_join``               Progress to the merge within 34 cycles by a     fails
                                         bounded check, abc bmc3
 ======================================= =============================================== ==========
@@ -1007,7 +1008,7 @@ Run value from bins shifted by one           ``a_terms`` and ``a_run_product``, 
 Lead bit of every descriptor inverted        ``a_pack_stream``
 Same fault, with ``cabac_miter``             ``a_miter_bit``
 Majority term of the three-to-two adder cut  ``a_tree``
-Carry between the halves of the add dropped  ``a_split_add``
+Carry word left out of the new low           ``a_low_serial``
 Bit 0 of low cleared                         ``a_low_serial``
 Carry out of the low update dropped          ``a_chunk_serial``
 ============================================ ============================================================

@@ -123,12 +123,12 @@ shows no other failure.
 | Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 107 (missed) | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.61 | `make test` (`top.perf`) |
-| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 183.7 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 247 bins per macroblock (3.61 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.63 | `make test` (`top.perf`) |
+| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 183.3 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 249 bins per macroblock (3.63 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.4% / 29.5% / 33.3% / 79.6% (`alr_cabac` missed) | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.5% / 29.6% / 33.4% / 78.7% (`alr_cabac` missed) | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.5 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -160,7 +160,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac`, 147,788 cells | +177.0 ps | `make synth SYN_UNIT=cabac` |
+| `alr_cabac`, 147,080 cells | +158.5 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
@@ -208,7 +208,7 @@ its reason.
   argued from the per-block bounds and not proved. The per-block bounds are checked to depth 52
   in `make formal`. Their induction step of depth 44 passed outside it, and the job with its own
   base case (`open/fd_sched_bound_induct.sby`) was not run to the end.
-- The enable duty of `alr_cabac` at QP 37 is 79.6% (target 70%), after two attempts. Nine of
+- The enable duty of `alr_cabac` at QP 37 is 78.7% (target 70%), after two attempts. Nine of
   the 16 frames at QP 37 are bound by entropy coding, and almost every clocked cycle of the
   coder takes a transfer from `alr_se` or moves the last segments of a macroblock through stage
   3, so gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by
@@ -221,7 +221,7 @@ its reason.
   bins). Parts a and b and the order and content of part c are proved by induction in `make
   formal`, as are progress through the merge (`cabac_merge` `progress`) and through a 16-word
   hold for every 12-bin slice, including packer steps on long descriptors (`cabac_join`
-  `hold_facts` and `hold_rank`, 308 cycles). The progress bounds (93 cycles to the merge, 42 to
+  `hold_facts` and `hold_rank`, 308 cycles). The progress bounds (93 cycles to the merge, 33 to
   the packer, 308 to the output) hold for at most 4 stall cycles of the stand-ins of the merge
   and packer, which the real stages exceed, so that the whole coder ends every slice is argued,
   not proved. The tighter bound of 34 cycles to the merge (`open/cabac_join` `front_bound`) is
