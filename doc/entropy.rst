@@ -507,7 +507,7 @@ Stage 1 window                                ``u_hpc.u_window``          +322.5
 Context memory and its snapshot               ``u_hpc.u_ctx``             +319.5 ps
 Front                                         ``u_front``                 +922.4 ps
 Bypass merge                                  ``u_merge``                 +274.1 ps
-Low update, terms and reduction              ``u_low``                   +742.3 ps
+Low update, terms and reduction               ``u_low``                   +742.3 ps
 Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
 Bit packer and marks                          ``u_pack``                  +440.6 ps
 Output hold and output FIFO                   ``u_hold``                  +570.4 ps
