@@ -511,25 +511,25 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +177.0 ps
-Stage 1 window                                ``u_hpc.u_window``          +358.9 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +363.8 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +166.2 ps
+Stage 1 window                                ``u_hpc.u_window``          +300.3 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +290.1 ps
 Front                                         ``u_front``                 +922.4 ps
 Bypass merge                                  ``u_merge``                 +274.1 ps
-Low update, terms, reduction and chunk        ``u_low``                   +820.6 ps
+Low update, terms, reduction and chunk        ``u_low``                   +794.7 ps
 Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
-Bit packer and marks                          ``u_pack``                  +443.8 ps
-Output hold and output FIFO                   ``u_hold``                  +567.1 ps
-Descriptor FIFO                               ``u_desc_fifo``             +456.4 ps
+Bit packer and marks                          ``u_pack``                  +395.5 ps
+Output hold and output FIFO                   ``u_hold``                  +298.4 ps
+Descriptor FIFO                               ``u_desc_fifo``             +284.1 ps
 Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +185.2 ps
-Worst, output ports included                                              +177.0 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +149.3 ps
+Worst, output ports included                                              +149.3 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 147,788 cells and
-21,136 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path lies in
-the stage 2 range loop, and the worst path to a port runs from the emit stage's
-``desc_final_r`` to ``o_idle``. Earlier runs missed on two paths, both fixed in the RTL:
+The timing target is met with no failing endpoint. The netlist has 148,573 cells and
+21,197 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
+from the emit stage's ``desc_final_r`` through the limit compare, the abort gate and its buffer
+tree to ``o_idle``, and the worst internal path lies in the stage 2 range loop. Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now

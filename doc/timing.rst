@@ -217,8 +217,8 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
 ``alr_nal``     31,875   4,322        +153.2       ``i_ring_rdptr[21]`` to ``o_busy`` through the
                                                    read pointer compare of ``u_axi``
-``alr_cabac``   147,788  21,136       +177.0       stage 2 range loop, ``u_hpc.u_range`` lane 0
-                                                   ``unit_in[7]`` to ``unit_in[5]``
+``alr_cabac``   148,573  21,197       +149.3       ``u_emit/desc_final_r[0]`` to ``o_idle``
+                                                   through the limit compare and the abort gate
 =============== ======== ============ ============ ================================================
 
 The ``alr_cd``, ``alr_fd`` and ``alr_rec`` rows are the present RTL, with ``release_r`` out of the
