@@ -530,14 +530,7 @@ Descriptor FIFO                               ``u_desc_fifo``             +453.1
 Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
 Item register, other FIFOs, control, ports    ``alr_cabac``               +158.5 ps
 Worst, output ports included                                              +158.5 ps
-============================================= =========================== ===============
-
-The timing target is met with no failing endpoint. The netlist has 147,080 cells and
-21,018 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
-from the packer's ``started_r`` through the item register's ready and the hold to ``o_busy``,
-and the worst path between registers lies in the stage 2 range loop (+177.0 ps). Earlier runs
-missed on two paths, both fixed in the RTL:
-
+============================================= =========================== ========
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
   ends that path in front of the hold.
