@@ -822,18 +822,26 @@ Known failures
 ``dv/known_failures.txt`` lists the variants that may fail, one line each with its reason. A
 listed variant still runs, and ``dv/bin/run_tests`` reports its failure as ``KNOWN`` without
 failing ``make test``. A variant that measures targets is listed with the field ``targets=``
-ahead of its reason, naming the keys of its missed targets, and the reason gives the figure of
-each. Such a variant is reported as ``KNOWN`` only when its run meets all of these conditions:
+ahead of its reason. The field holds one ``KEY:FIGURE`` entry for each missed target, separated
+by commas (``targets=loop_max:107,duty_cabac_qp37:76.0%``). A figure is a decimal number, with
+``%`` where the ``TARGET`` line prints one. Such a variant is reported as ``KNOWN`` only when its
+run meets all of these conditions:
 
 * The build and the prepare step pass, and the simulation exits with 0 within its time limit.
 * The keys printed as missed are exactly the listed ones.
+* The figure of each missed target is no further from its limit than the listed figure. It is at
+  most the listed figure when the description of its ``TARGET`` line ends in ``at most``, and at
+  least the listed figure when it ends in ``at least``.
 * The log contains no ``%Error`` or ``%Fatal`` line, and it contains the count of missed targets
   and ``TEST FAILED: 1 failures``.
 
-Any other outcome fails ``make test``, including a pass, a newly missed target and a listed
-target that is now met. A variant listed without the field is reported as ``KNOWN`` whatever
-makes it fail. ``dv/bin/mutants`` runs each row through ``dv/bin/run_tests``, so a fault that
-makes a listed variant miss another target, or fail in any other way, counts as killed.
+Any other outcome fails ``make test``, including a pass, a newly missed target, a listed target
+that is now met, and a figure further from its limit than listed. An entry without a figure, a
+figure that does not parse in the list or in the log, and a ``TARGET`` line whose description
+ends in neither ``at most`` nor ``at least`` also fail it. A variant listed without the field is
+reported as ``KNOWN`` whatever makes it fail. ``dv/bin/mutants`` runs each row through
+``dv/bin/run_tests``, so a fault that makes a listed variant miss another target, move a listed
+one further from its limit, or fail in any other way, counts as killed.
 
 The rule was checked once, on 2026-12-22, with ``TESTS='^top\.targets$' JOBS=2 make test``, on
 the RTL before the stage 3 clock of ``alr_cabac`` was changed. There ``top.targets`` missed

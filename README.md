@@ -103,8 +103,9 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, gcc, ccache,
 ffmpeg and NumPy are used. Tests listed in `dv/known_failures.txt` still run. A failure of a
 listed test is reported without failing the run, except for a test listed with its missed
-targets (`top.targets`), which fails the run unless exactly those targets are missed and its log
-shows no other failure.
+targets and their figures (`top.targets`). That test fails the run unless exactly those targets
+are missed, none is further from its limit than its listed figure, and its log shows no other
+failure.
 
 ## Measured results
 
@@ -339,5 +340,5 @@ its reason.
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
   but such a frame codes far below the 4320p60 rate.
-- `top.targets` fails on the two missed targets above (`loop_max` and `duty_cabac_qp37`), which
-  `dv/known_failures.txt` lists.
+- `top.targets` fails on the two missed targets above, which `dv/known_failures.txt` lists with
+  their figures (`loop_max` at 107 and `duty_cabac_qp37` at 76.0%).
