@@ -26,9 +26,7 @@ module alr_cabac_low
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  // terms stage
-  logic                    terms_valid_r;
-  terms_t                  terms_r;
+  // terms of the incoming segment
   terms_t                  terms_nxt;
 
   // reduction stage
@@ -50,7 +48,7 @@ module alr_cabac_low
   logic                    drop;
 
   // sample bytes of I_PCM segments, one register per stage
-  pcm_info_t [        2:0] pcm_r;
+  pcm_info_t [        1:0] pcm_r;
 
   // three to two
   function automatic logic [1:0][WIDE_W-1:0] compress(wide_t first, wide_t second, wide_t third);
@@ -95,20 +93,6 @@ module alr_cabac_low
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || drop) begin
-      terms_valid_r <= 1'b0;
-    end else begin
-      terms_valid_r <= i_seg_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_seg_valid) begin
-      terms_r <= terms_nxt;
-    end
-  end
-
   // shifted terms, carry-save reduction of nine to two
   always_comb begin
     logic [1:0][WIDE_W-1:0] level_a;
@@ -120,10 +104,10 @@ module alr_cabac_low
     logic [1:0][WIDE_W-1:0] level_g;
 
     for (int lane = 0; lane < SEG_SLOTS; lane++) begin
-      term[lane] = wide_t'(terms_r.addend[lane]) << terms_r.position[lane];
+      term[lane] = wide_t'(terms_nxt.addend[lane]) << terms_nxt.position[lane];
     end
     for (int run = 0; run < SEG_RUNS; run++) begin
-      term[SEG_SLOTS+run] = wide_t'(terms_r.run_value[run]) << terms_r.position[run];
+      term[SEG_SLOTS+run] = wide_t'(terms_nxt.run_value[run]) << terms_nxt.position[run];
     end
     level_a   = compress(term[0], term[1], term[2]);
     level_b   = compress(term[3], term[4], term[5]);
@@ -140,21 +124,21 @@ module alr_cabac_low
     if (!i_rst_n || drop) begin
       reduce_valid_r <= 1'b0;
     end else begin
-      reduce_valid_r <= terms_valid_r;
+      reduce_valid_r <= i_seg_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (terms_valid_r) begin
+    if (i_seg_valid) begin
       sum_r <= sum_nxt;
       carry_r <= carry_nxt;
       reduce_info_r <= '{
-          kind: terms_r.kind,
-          shift: terms_r.shift,
-          mb_end: terms_r.mb_end,
-          stop: terms_r.stop,
-          bin_total: terms_r.bin_total,
-          slice: terms_r.slice
+          kind: terms_nxt.kind,
+          shift: terms_nxt.shift,
+          mb_end: terms_nxt.mb_end,
+          stop: terms_nxt.stop,
+          bin_total: terms_nxt.bin_total,
+          slice: terms_nxt.slice
       };
     end
   end
@@ -163,18 +147,15 @@ module alr_cabac_low
   // bits above them leave low, with the carry into the bits before them on top.
   assign drop = i_flush || i_restore;
   assign restart = (reduce_info_r.kind == SEG_START) || ((reduce_info_r.kind == SEG_PCM)
-      && pcm_r[1].last);
+      && pcm_r[0].last);
   assign low_wide = (wide_t'(low_r) << reduce_info_r.shift) + sum_r + carry_r;
 
   always_ff @(posedge i_clk) begin
     if (i_seg_valid) begin
       pcm_r[0] <= '{pcm: i_seg.pcm, last: i_seg.pcm_last};
     end
-    if (terms_valid_r) begin
-      pcm_r[1] <= pcm_r[0];
-    end
     if (reduce_valid_r) begin
-      pcm_r[2] <= pcm_r[1];
+      pcm_r[1] <= pcm_r[0];
     end
   end
 
@@ -204,14 +185,14 @@ module alr_cabac_low
   assign o_chunk       = chunk_r;
   assign o_info        = chunk_info_r;
   assign o_low         = low_r;
-  assign o_pcm         = pcm_r[2];
-  assign o_in_flight   = 3'(terms_valid_r) + 3'(reduce_valid_r) + 3'(chunk_valid_r);
+  assign o_pcm         = pcm_r[1];
+  assign o_in_flight   = 3'(reduce_valid_r) + 3'(chunk_valid_r);
 
 `ifndef SYNTHESIS
   a_shift_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    terms_valid_r |-> 32'(terms_r.shift) <= SHIFT_MAX)
-  else $error("segment shifts low by %0d", terms_r.shift);
+    i_seg_valid |-> 32'(terms_nxt.shift) <= SHIFT_MAX)
+  else $error("segment shifts low by %0d", terms_nxt.shift);
 
   a_chunk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
@@ -261,9 +242,7 @@ module alr_cabac_low
   else $error("segment breaks the rules of the low update");
 
   // shadow segments beside the stages
-  segment_t  shadow_terms_seg_r;
   segment_t  shadow_reduce_seg_r;
-  seg_info_t shadow_info_r;
   seg_info_t shadow_reduce_info_r;
   seg_info_t shadow_chunk_info_r;
   wide_t     shadow_total_r;
@@ -373,26 +352,21 @@ module alr_cabac_low
 
   always_comb begin
     logic [SEG_RUNS:0][SHIFT_W-1:0] position;
-    position = serial_positions(
-      shadow_terms_seg_r.slot_valid,
-      shadow_terms_seg_r.shift,
-      shadow_terms_seg_r.flush,
-      shadow_terms_seg_r.run_length
-    );
-    terms_ok = terms_r.shift == position[SEG_RUNS];
+    position = serial_positions(i_seg.slot_valid, i_seg.shift, i_seg.flush, i_seg.run_length);
+    terms_ok = terms_nxt.shift == position[SEG_RUNS];
     for (int lane = 0; lane < SEG_SLOTS; lane++) begin
-      terms_ok &= terms_r.addend[lane] == ((shadow_terms_seg_r.slot_valid[lane]
-                                            && shadow_terms_seg_r.lps[lane])
-          ? IRANGE_W'(shadow_terms_seg_r.range[lane]
-                      - (shadow_terms_seg_r.range_next[lane] >> shadow_terms_seg_r.shift[lane]))
+      terms_ok &= terms_nxt.addend[lane] == ((i_seg.slot_valid[lane]
+                                            && i_seg.lps[lane])
+          ? IRANGE_W'(i_seg.range[lane]
+                      - (i_seg.range_next[lane] >> i_seg.shift[lane]))
           : '0);
     end
     for (int run = 0; run < SEG_RUNS; run++) begin
-      terms_ok &= terms_r.position[run] == position[run];
-      terms_ok &= terms_r.run_value[run] == serial_run(
-          (run == 0) ? shadow_terms_seg_r.lead_range : shadow_terms_seg_r.range_next[(run+SEG_SLOTS-1)%SEG_SLOTS],
-          shadow_terms_seg_r.run_length[run],
-          shadow_terms_seg_r.run_bins[run]
+      terms_ok &= terms_nxt.position[run] == position[run];
+      terms_ok &= terms_nxt.run_value[run] == serial_run(
+          (run == 0) ? i_seg.lead_range : i_seg.range_next[(run+SEG_SLOTS-1)%SEG_SLOTS],
+          i_seg.run_length[run],
+          i_seg.run_bins[run]
       );
     end
   end
@@ -409,12 +383,8 @@ module alr_cabac_low
 
   always_ff @(posedge i_clk) begin
     if (i_seg_valid) begin
-      shadow_terms_seg_r <= i_seg;
-      shadow_info_r      <= input_info;
-    end
-    if (terms_valid_r) begin
-      shadow_reduce_seg_r  <= shadow_terms_seg_r;
-      shadow_reduce_info_r <= shadow_info_r;
+      shadow_reduce_seg_r  <= i_seg;
+      shadow_reduce_info_r <= input_info;
       shadow_total_r       <= terms_total;
     end
     if (reduce_valid_r) begin
@@ -425,7 +395,7 @@ module alr_cabac_low
 
   a_terms :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    terms_valid_r |-> terms_ok && (terms_r.kind == shadow_info_r.kind))
+    i_seg_valid |-> terms_ok && (terms_nxt.kind == input_info.kind))
   else $error("terms stage does not hold the addends, run values and positions of its segment");
 
   a_tree :
@@ -435,14 +405,14 @@ module alr_cabac_low
 
   a_pcm_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-    reduce_valid_r |-> (pcm_r[1].pcm == shadow_reduce_seg_r.pcm)
-        && (pcm_r[1].last == shadow_reduce_seg_r.pcm_last))
+    reduce_valid_r |-> (pcm_r[0].pcm == shadow_reduce_seg_r.pcm)
+        && (pcm_r[0].last == shadow_reduce_seg_r.pcm_last))
   else $error("sample byte separated from its segment");
 
   a_low_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
     chunk_valid_r |-> (low_r == (((chunk_info_r.kind == SEG_START)
-        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[2].last)) ? '0
+        || ((chunk_info_r.kind == SEG_PCM) && pcm_r[1].last)) ? '0
         : shadow_chunk_r[LOW_W-1:0])))
   else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_chunk_r[LOW_W-1:0]);
 
