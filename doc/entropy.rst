@@ -217,15 +217,17 @@ Low is kept as a 10-bit register, and the bits shifted out above it form the str
 segment every regular bin adds its addend before its shift, and every bypass bin shifts once and
 then adds the range when its value is 1. With ``S`` the total shift of the segment, the new
 value is ``(low << S) + T``, where ``T`` is the sum of every addend moved up by the shifts that
-follow it. ``T`` does not depend on low, and its carry-save pair is formed ahead of the loop:
+follow it. ``T`` does not depend on low, and its carry-save pair is formed ahead of the loop in
+the cycle after the merge issues the segment:
 
 ============ ==================================================================================
 Stage        Work
 ============ ==================================================================================
-Terms        Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after the bin shifted
+Reduce       Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after the bin shifted
              right by its shift), the value of every bypass run times its range, the position of
-             every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush
-Reduce       Every term moved to its position, nine terms reduced to two by carry-save adders
+             every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush.
+             Every term is moved to its position, and the nine terms are reduced to two by
+             carry-save adders
 Update       ``(low << S) + T`` by one add of the shifted low and both words of the pair. Bits 9
              to 0 are the new low, the only loop of stage 3, and bits 45 to 10 are the chunk
 ============ ==================================================================================
@@ -712,9 +714,9 @@ Job                                     Property, engine and depth              
                                         bin. Induction of depth 1 in two tasks, smtbmc
                                         bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
-                                        the rules below. The terms stage holds the      5 s
-                                        addends, run products and positions of its
-                                        segment and a total shift of at most 35, the
+                                        the rules below. The terms formed from each     5 s
+                                        segment are its addends, run products and
+                                        positions and a total shift of at most 35, the
                                         reduce stage is the tree of
                                         ``cabac_low_tree``, and low, the bit above it
                                         and the chunk equal low shifted by the segment
@@ -729,17 +731,17 @@ Job                                     Property, engine and depth              
 ``cabac/cabac_low_serial``              The bin-serial update of low over any segment   proved,
                                         that meets the rules below equals the sum of    116 s
                                         low, the addends and the bypass bin values,
-                                        each at the position that the terms stage
+                                        each at the position that the low update
                                         uses. Induction of depth 1, smtbmc bitwuzla
 ``cabac/cabac_low_place``               For every bin of such a segment, the shifts     proved,
                                         after its add, counted bin by bin from the end  3 s
                                         of the segment, equal the position that the
-                                        terms stage uses, and all shifts together equal
+                                        low update uses, and all shifts together equal
                                         the segment's total shift. No state, one step,
                                         smtbmc bitwuzla
 ``cabac/cabac_low_run``                 A run of up to 8 bypass bins coded one bin at a proved,
                                         time from a low of zero equals its range times  14 s
-                                        its bins, the product that the terms stage
+                                        its bins, the product that the low update
                                         forms. The check has no state, so its one step
                                         covers every range, length and value. smtbmc
                                         bitwuzla
@@ -772,7 +774,7 @@ Job                                     Property, engine and depth              
                                         two bytes. Runs of fewer than 1,000 bits and
                                         slices of fewer than 3,000 bits. Induction of
                                         depth 2, smtbmc bitwuzla
-``cabac/cabac_low_product``             Every run product of the terms stage, range     proved,
+``cabac/cabac_low_product``             Every run product of the low update, range      proved,
                                         times bins, equals the sum of its partial       7 s
                                         products, that sum moved up by any place from 0
                                         to 35 equals the sum of the partial products
@@ -878,7 +880,7 @@ the addends, run products and positions of each segment, its reduce stage to the
 and the chunk to low shifted by the segment plus the carry-save pair. ``cabac_low_tree`` shows
 that this equals the sum of the shifted low and the nine terms. ``cabac_low_serial`` shows that
 the bin-serial update equals the sum of the shifted low, the addends and every bypass bin's
-value at the positions of the terms stage, and ``cabac_low_place`` that those positions are the
+value at the positions of the low update, and ``cabac_low_place`` that those positions are the
 shifts that follow each bin in the standard's order. ``cabac_low_product`` proves that each run
 product is the sum of its partial products, each the range moved up by the index of a bin of
 value 1, and that these are the adds of the run's bins at the run's position plus their index.
@@ -893,7 +895,7 @@ In ``cabac_low`` the expected terms are formed from the same input as the design
 that equal logic is merged before the solver runs. The serial update of ``cabac_low_serial`` is
 carried out one bit of one add per cycle, column by column and within a column bin by bin, with
 a carry for every add, so that each induction step sees one full adder. Checks that compared
-word-level forms directly did not finish: the terms stage against a bin-serial model in one
+word-level forms directly did not finish: the terms against a bin-serial model in one
 step was stopped after 3 minutes (smtbmc bitwuzla), a nine-term Horner evaluation against the
 sum of its terms after 2 minutes (smtbmc yices), the carry-save pair against a chain of eight
 adders ran past 5 minutes (smtbmc yices and smtbmc bitwuzla), and walks that took a whole

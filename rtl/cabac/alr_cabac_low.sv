@@ -396,7 +396,7 @@ module alr_cabac_low
   a_terms :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
     i_seg_valid |-> terms_ok && (terms_nxt.kind == input_info.kind))
-  else $error("terms stage does not hold the addends, run values and positions of its segment");
+  else $error("terms do not hold the addends, run values and positions of their segment");
 
   a_tree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)

@@ -1,5 +1,5 @@
 // Stand-in for the low update in the join proof, read in place of the RTL file of the same
-// module. It keeps the three stages of valid flags and the count in flight, and its chunk holds
+// module. It keeps the two stages of valid flags and the count in flight, and its chunk holds
 // the bins of the segment in bin order, one bit each: the LPS flag of every regular or terminate
 // bin and the value of every bypass bin, the oldest bit on top.
 module alr_cabac_low
@@ -26,7 +26,7 @@ module alr_cabac_low
     output logic [2:0] o_in_flight
 );
 
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 2;
   localparam int unsigned BITS = SEG_SLOTS + SEG_BYPASS;
 
   logic      [ STAGES-1:0]           valid_r;

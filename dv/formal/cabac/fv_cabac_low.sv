@@ -1,5 +1,5 @@
-// The low update against its addends, stage by stage. The terms stage must hold the addends,
-// run values and positions of the segment, the reduce stage must be the tree that
+// The low update against its addends, stage by stage. The terms formed from the incoming segment
+// must be its addends, run values and positions, the reduce stage must be the tree that
 // fv_cabac_low_tree proves, and every later stage must hold low shifted by the segment plus the
 // carry-save pair.
 module fv_cabac_low
@@ -21,14 +21,13 @@ module fv_cabac_low
   logic      [        2:0] in_flight;
 
   // the segment beside each stage
-  segment_t                terms_seg_r;
   segment_t                reduce_seg_r;
   segment_t                chunk_seg_r;
 
   // The expected terms are formed from the same input as the design's, so that equal logic is
   // merged before the solver runs. A copy formed from a register of the segment leaves two
   // multipliers that the solver cannot match in minutes.
-  terms_t                  spec_terms_r;
+  terms_t                  spec_terms_now;
 
   // low, stepped when the segment updates low
   logic      [  LOW_W-1:0] ref_low_r;
@@ -63,11 +62,7 @@ module fv_cabac_low
 
   always_ff @(posedge i_clk) begin
     if (i_seg_valid) begin
-      terms_seg_r  <= i_seg;
-      spec_terms_r <= spec_terms(i_seg);
-    end
-    if (u_low.terms_valid_r) begin
-      reduce_seg_r <= terms_seg_r;
+      reduce_seg_r <= i_seg;
     end
     if (u_low.reduce_valid_r) begin
       chunk_seg_r <= reduce_seg_r;
@@ -96,20 +91,21 @@ module fv_cabac_low
 
   // every stage register against the model of its own segment
   always_comb begin
-    terms_match = 1'b1;
-    if (u_low.terms_valid_r) begin
-      terms_match &= u_low.terms_r == spec_terms_r;
-      terms_match &= 32'(u_low.terms_r.shift) <= SHIFT_MAX;
+    spec_terms_now = spec_terms(i_seg);
+    terms_match    = 1'b1;
+    if (i_seg_valid) begin
+      terms_match &= u_low.terms_nxt == spec_terms_now;
+      terms_match &= 32'(u_low.terms_nxt.shift) <= SHIFT_MAX;
       terms_match &= info_match(
           '{
-              kind: u_low.terms_r.kind,
-              shift: u_low.terms_r.shift,
-              mb_end: u_low.terms_r.mb_end,
-              stop: u_low.terms_r.stop,
-              bin_total: u_low.terms_r.bin_total,
-              slice: u_low.terms_r.slice
+              kind: u_low.terms_nxt.kind,
+              shift: u_low.terms_nxt.shift,
+              mb_end: u_low.terms_nxt.mb_end,
+              stop: u_low.terms_nxt.stop,
+              bin_total: u_low.terms_nxt.bin_total,
+              slice: u_low.terms_nxt.slice
           },
-          terms_seg_r
+          i_seg
       );
     end
 

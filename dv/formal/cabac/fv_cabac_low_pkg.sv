@@ -107,7 +107,7 @@ package fv_cabac_low_pkg;
   } adds_t;
 
   // A regular bin adds range - rLPS before its shifts, a bypass bin adds its value after its
-  // one shift. Place is where the terms stage puts each value, landing is the number of shifts
+  // one shift. Place is where the low update puts each value, landing is the number of shifts
   // after the add, counted bin by bin from the end of the segment.
   function automatic adds_t segment_adds(segment_t seg);
     adds_t      result;

@@ -1,4 +1,4 @@
-// Every add of a segment lands on the bit where the terms stage places it: the shifts after it,
+// Every add of a segment lands on the bit where the low update places it: the shifts after it,
 // counted bin by bin from the end of the segment, equal its position, and all shifts together
 // equal the total shift of the segment.
 module fv_cabac_low_place

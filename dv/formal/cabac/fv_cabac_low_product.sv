@@ -1,4 +1,4 @@
-// A run of bypass bins is placed by the terms stage as its product, range times bins. The
+// A run of bypass bins is placed by the low update as its product, range times bins. The
 // product equals the sum of its partial products, the range moved up by the index of every bin
 // of value 1, and each partial product is the add of that bin in the bin-serial update, placed
 // at the run's position plus the bin's index. At every place that a run can take, the sum of the

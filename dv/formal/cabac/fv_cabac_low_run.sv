@@ -1,5 +1,5 @@
 // A run of bypass bins coded one bin at a time from a low of zero equals the range times the
-// bins, the product that the terms stage forms.
+// bins, the product that the low update forms.
 module fv_cabac_low_run
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;

@@ -110,7 +110,7 @@ module fv_cabac_low_sva
   adds_t adds;
   logic  products_ok;
 
-  // each run term of the terms stage against the adds of the run's bins
+  // each run term of a segment against the adds of the run's bins
   always_comb begin
     wide_t partial_sum;
     adds        = segment_adds(i_seg);
@@ -153,7 +153,7 @@ bind alr_cabac_low fv_cabac_low_sva u_low_sva (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_drop       (drop),
-    .i_terms_valid(terms_valid_r),
-    .i_terms      (terms_r),
-    .i_seg        (shadow_terms_seg_r)
+    .i_terms_valid(i_seg_valid),
+    .i_terms      (terms_nxt),
+    .i_seg        (i_seg)
 );
