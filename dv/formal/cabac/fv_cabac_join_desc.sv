@@ -18,6 +18,9 @@ module fv_cabac_join_desc
     input logic [3:0] i_position
 );
 
+  // stages of the low update stand-in
+  localparam int unsigned LOW_STAGES = 2;
+
   logic       first_r = 1'b1;
   logic       rst_n;
   logic [3:0] position_r;
@@ -173,7 +176,7 @@ module fv_cabac_join_desc
 `ifndef JOIN_PROGRESS
   // Invariants for the induction. Every item between the merge and the packer holds the bits
   // from its place in the slice on, oldest first: the descriptor FIFO, the emit stage, the
-  // three low stages and the segment of the merge.
+  // two low stages and the segment of the merge.
   logic [7:0] place;
   logic [3:0] mark;
   logic [1:0] starts;
@@ -271,7 +274,7 @@ module fv_cabac_join_desc
         == 32'(place - 8'(stopped_r && (place == 8'(issued_r) + 8'd1))));
 
     // chunks in the low stages, oldest first
-    for (int stage = 2; stage >= 0; stage--) begin
+    for (int stage = LOW_STAGES - 1; stage >= 0; stage--) begin
       if (u_core.u_low.valid_r[stage]) begin
         info   = u_core.u_low.info_r[stage];
         length = 5'(info.shift);

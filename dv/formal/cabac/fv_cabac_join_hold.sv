@@ -31,6 +31,9 @@ module fv_cabac_join_hold
   localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_WORDS);
   localparam int unsigned POINTER_W = HOLD_ADDR_W + 1;
 
+  // stages of the low update stand-in
+  localparam int unsigned LOW_STAGES = 2;
+
   logic first_r = 1'b1;
   logic rst_n;
 
@@ -278,7 +281,7 @@ module fv_cabac_join_hold
 
 `ifdef HOLD_RANK
   // Progress by induction. Every token of the slice weighs the moves it still has to make: 20
-  // before the merge issues it, 19 in the merge's segment, 18 down to 16 in the three low stages,
+  // before the merge issues it, 19 in the merge's segment, 18 and 17 in the two low stages,
   // 13 in the emit stage, 12 in the descriptor FIFO (6 for the slice end once its mark is made),
   // 5 for an item in the item register, 4 for an uncommitted word in the hold, 3 for a committed
   // one, 2 for the word being read and 1 in the output FIFO. Every further step the packer may
@@ -353,7 +356,7 @@ module fv_cabac_join_hold
       ends  = ends + 4'(u_core.u_merge.seg_r.kind == SEG_END);
       stops = stops + 4'((u_core.u_merge.seg_r.kind == SEG_BINS) && u_core.u_merge.seg_r.stop);
     end
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < LOW_STAGES; stage++) begin
       if (u_core.u_low.valid_r[stage]) begin
         rank = rank + 10'(18 - stage);
         ends = ends + 4'(u_core.u_low.info_r[stage].kind == SEG_END);
@@ -411,7 +414,7 @@ module fv_cabac_join_hold
     start_ahead = (phase == PHASE_START)
         || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_START))
         || (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_START));
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < LOW_STAGES; stage++) begin
       start_ahead |= u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_START);
     end
     for (int slot = 0; slot < 4; slot++) begin
@@ -424,7 +427,7 @@ module fv_cabac_join_hold
     end_unmarked = (phase != PHASE_DONE)
         || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_END))
         || (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END));
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < LOW_STAGES; stage++) begin
       end_unmarked |= u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END);
     end
     for (int slot = 0; slot < 4; slot++) begin
@@ -461,7 +464,7 @@ module fv_cabac_join_hold
     verdict_ahead = (phase == PHASE_START) || (phase == PHASE_BINS)
         || (u_core.u_merge.seg_valid_r && (u_core.u_merge.seg_r.kind == SEG_BINS)
             && u_core.u_merge.seg_r.mb_end);
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < LOW_STAGES; stage++) begin
       verdict_ahead |= u_core.u_low.valid_r[stage]
           && (u_core.u_low.info_r[stage].kind == SEG_BINS) && u_core.u_low.info_r[stage].mb_end;
     end
@@ -491,10 +494,10 @@ module fv_cabac_join_hold
       rank_r <= rank_total;
       work_r <= work_r + 10'(!stall && !done);
       live_r <= 1'b1;
-      stop_emit_r <= u_core.u_low.valid_r[2] && (u_core.u_low.info_r[2].kind == SEG_BINS)
-          && u_core.u_low.info_r[2].stop;
-      if (u_core.u_low.valid_r[2] && (u_core.u_low.info_r[2].kind == SEG_BINS)
-          && u_core.u_low.info_r[2].stop) begin
+      stop_emit_r <= u_core.u_low.valid_r[LOW_STAGES-1] && (u_core.u_low.info_r[LOW_STAGES-1].kind == SEG_BINS)
+          && u_core.u_low.info_r[LOW_STAGES-1].stop;
+      if (u_core.u_low.valid_r[LOW_STAGES-1] && (u_core.u_low.info_r[LOW_STAGES-1].kind == SEG_BINS)
+          && u_core.u_low.info_r[LOW_STAGES-1].stop) begin
         stop_done_r <= 1'b1;
       end
       if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
@@ -552,7 +555,7 @@ module fv_cabac_join_hold
       if (u_core.u_emit.desc_valid_r && (u_core.u_emit.desc_r.kind == DESC_END)) begin
         `HOLD_FACT(stop_done_r && !end_queued_r && !stop_emit_r);
       end
-      for (int stage = 0; stage < 3; stage++) begin
+      for (int stage = 0; stage < LOW_STAGES; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
           `HOLD_FACT(stop_done_r || ((u_core.u_low.valid_r >> (stage + 1)) != '0));
         end
@@ -569,7 +572,7 @@ module fv_cabac_join_hold
           `HOLD_FACT(phase == PHASE_BINS);
         end
       end
-      for (int stage = 0; stage < 3; stage++) begin
+      for (int stage = 0; stage < LOW_STAGES; stage++) begin
         if (u_core.u_low.valid_r[stage]) begin
           `HOLD_FACT(u_core.u_low.info_r[stage].kind != SEG_PCM);
           `HOLD_FACT(!u_core.u_low.info_r[stage].stop || u_core.u_low.info_r[stage].mb_end);
@@ -615,7 +618,7 @@ module fv_cabac_join_hold
             (u_core.u_low.valid_r == '0) && !u_core.u_emit.desc_valid_r
             && (u_core.u_desc_fifo.count_r == '0));
       end
-      for (int stage = 0; stage < 3; stage++) begin
+      for (int stage = 0; stage < LOW_STAGES; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_START)) begin
           `HOLD_FACT(
               ((u_core.u_low.valid_r >> (stage + 1)) == '0) && !u_core.u_emit.desc_valid_r
@@ -650,7 +653,7 @@ module fv_cabac_join_hold
       end
 
       // nothing follows the slice end
-      for (int stage = 0; stage < 3; stage++) begin
+      for (int stage = 0; stage < LOW_STAGES; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_END)) begin
           `HOLD_FACT(
               !u_core.u_merge.seg_valid_r && ((u_core.u_low.valid_r & ((3'd1 << stage) - 3'd1))
@@ -722,7 +725,7 @@ module fv_cabac_join_hold
           && !u_core.u_merge.seg_r.mb_end) begin
         `HOLD_FACT(phase == PHASE_BINS);
       end
-      for (int stage = 0; stage < 3; stage++) begin
+      for (int stage = 0; stage < LOW_STAGES; stage++) begin
         if (u_core.u_low.valid_r[stage] && (u_core.u_low.info_r[stage].kind == SEG_BINS)
             && !u_core.u_low.info_r[stage].mb_end) begin
           logic later_end;
