@@ -519,19 +519,19 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +177.0 ps
-Stage 1 window                                ``u_hpc.u_window``          +322.5 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +319.5 ps
-Front                                         ``u_front``                 +922.4 ps
-Bypass merge                                  ``u_merge``                 +274.1 ps
-Low update, terms and reduction               ``u_low``                   +742.3 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
-Bit packer and marks                          ``u_pack``                  +440.6 ps
-Output hold and output FIFO                   ``u_hold``                  +570.4 ps
-Descriptor FIFO                               ``u_desc_fifo``             +453.1 ps
-Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +158.5 ps
-Worst, output ports included                                              +158.5 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +136.9 ps
+Stage 1 window                                ``u_hpc.u_window``          +222.6 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +355.9 ps
+Front                                         ``u_front``                 +782.2 ps
+Bypass merge                                  ``u_merge``                 +158.3 ps
+Low update, reduction and update              ``u_low``                   +381.9 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +635.2 ps
+Bit packer and marks                          ``u_pack``                  +429.1 ps
+Output hold and output FIFO                   ``u_hold``                  +253.1 ps
+Descriptor FIFO                               ``u_desc_fifo``             +300.0 ps
+Regular group FIFO                            ``u_reg_fifo``              +466.3 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +162.6 ps
+Worst, output ports included                                              +136.9 ps
 ============================================= =========================== ========
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -540,7 +540,7 @@ Worst, output ports included                                              +158.5
   abort gate of the descriptor push into the credit check of the merge and its busy flag. The
   credit now counts the emit stage's registered descriptor valid.
 
-The hold slack before clock tree synthesis is -6.6 ps, from input ports with 20 ps of minimum
+The hold slack before clock tree synthesis is -6.9 ps, from input ports with 20 ps of minimum
 delay. Placement, routing and the fast corner have not been run on this unit.
 
 Throughput
@@ -809,7 +809,7 @@ Job                                     Property, engine and depth              
                                         and progress from the merge's stand-in to the
                                         output by a rank, see Coder miter. Induction of
                                         depth 1, smtbmc bitwuzla, and bounded checks of
-                                        depth 35 and 24 (the full hold), abc bmc3
+                                        depth 27 and 24 (the full hold), abc bmc3
 ``cabac/open/cabac_join``               Progress to the merge within 34 cycles by a     fails
                                         bounded check, abc bmc3
 ======================================= =============================================== ==========

@@ -1355,9 +1355,9 @@ into the parts below, and the table gives the state of each.
      - ``cabac_join/desc``
      - proved, in ``make formal``
    * - c
-     - The packer receives the whole slice within 33 cycles with up to 4 stall cycles
+     - The packer receives the whole slice within 25 cycles with up to 4 stall cycles
      - ``cabac_join/desc_bound``
-     - proved to depth 35, in ``make formal``
+     - proved to depth 27, in ``make formal``
    * - c
      - From the packer to the output, every item leaves once, unchanged and in order, through the
        item register and the hold
@@ -1612,13 +1612,13 @@ that the data does not enter it.
        without a stall and stays within 86, so the merge has the whole slice by cycle 93.
    * - ``desc``
      - ``fv_cabac_join_desc`` follows one bit of the segments, chosen freely, to the packer. The
-       descriptor FIFO, the emit stage, the three low stages and the merge's segment hold the bits
+       descriptor FIFO, the emit stage, the two low stages and the merge's segment hold the bits
        from their place on, the marks sit at the ends of their macroblocks, the counts of marks,
        verdicts and macroblocks agree, the FIFO count plus the items in flight stays within
        the credit, and the input FIFOs, the front and the stage 1 and 2 stand-in stay empty.
    * - ``desc_bound``
-     - The same harness to depth 35: the slice end reaches the packer and every verdict is given
-       within 33 cycles, with up to 4 stall cycles of the merge and the packer.
+     - The same harness to depth 27: the slice end reaches the packer and every verdict is given
+       within 25 cycles, with up to 4 stall cycles of the merge and the packer.
    * - ``hold``
      - ``fv_cabac_join_hold`` checks the numbered items of the packer stand-in at the output. The
        output FIFO, the word read from the hold RAM, the words in the RAM (with the side FIFO for
@@ -1897,8 +1897,8 @@ any stalls, and no search depth limits it. The slice of 12 bins enters as the sl
 ``fv_cabac_feed`` and ``fv_cabac_join_merge_out`` form (``SLICE_BINS`` 12), as the counts of the
 stream proofs (fewer than 4,000 renormalization events against at most 76), and as the ranks of
 the progress tasks. The progress bounds for 12 bins are 93 cycles to the merge, W cycles plus
-the blocked cycles for each head in the merge (14 issues for the whole slice), 33 cycles from the
-merge's stand-in to the packer (bounded check of depth 35) and 308 cycles to the output, each
+the blocked cycles for each head in the merge (14 issues for the whole slice), 25 cycles from the
+merge's stand-in to the packer (bounded check of depth 27) and 308 cycles to the output, each
 with at most 4 stall cycles of the stand-ins.
 
 The miter is not met in ``make formal``, because one assumption of part c is not proved. The

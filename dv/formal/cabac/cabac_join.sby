@@ -36,7 +36,7 @@ hold_facts: depth 1
 hold_rank: mode prove
 hold_rank: depth 1
 desc_bound: mode bmc
-desc_bound: depth 35
+desc_bound: depth 27
 hold_full: mode bmc
 hold_full: depth 24
 
@@ -61,7 +61,7 @@ fifo_8: read_slang -D FORMAL -D SYNTHESIS alr_fifo.sv fv_cabac_join_fifo.sv --to
 fifo_16: read_slang -D FORMAL -D SYNTHESIS alr_fifo.sv fv_cabac_join_fifo.sv --top fv_cabac_join_fifo -G DEPTH=16
 front: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_in.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_feed.sv fv_cabac_join_front.sv --top fv_cabac_join_front
 desc: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc
-desc_bound: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc -G DEADLINE=33
+desc_bound: read_slang -D FORMAL -D SYNTHESIS -D JOIN_PROGRESS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_in.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_desc.sv --top fv_cabac_join_desc -G DEADLINE=25
 hold: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold
 hold_facts: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK -D HOLD_FACTS alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G HOLD_WORDS=16
 hold_rank: read_slang -D FORMAL -D SYNTHESIS -D JOIN_SAFETY -D JOIN_INPUTS_PROVED -D HOLD_RANK -D HOLD_FACTS_PROVED alr_pkg.sv alr_cabac_hpc_pkg.sv alr_cabac_pkg.sv alr_fifo.sv alr_ram_sp.sv fv_cabac_join_hpc.sv alr_cabac_front.sv fv_cabac_join_merge_out.sv fv_cabac_join_low.sv fv_cabac_join_emit.sv fv_cabac_join_pack_out.sv alr_cabac_hold.sv alr_cabac.sv fv_cabac_join_hold.sv --top fv_cabac_join_hold -G HOLD_WORDS=16

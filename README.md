@@ -160,7 +160,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac`, 147,080 cells | +158.5 ps | `make synth SYN_UNIT=cabac` |
+| `alr_cabac`, 148,964 cells | +136.9 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
