@@ -217,15 +217,17 @@ Low is kept as a 10-bit register, and the bits shifted out above it form the str
 segment every regular bin adds its addend before its shift, and every bypass bin shifts once and
 then adds the range when its value is 1. With ``S`` the total shift of the segment, the new
 value is ``(low << S) + T``, where ``T`` is the sum of every addend moved up by the shifts that
-follow it. ``T`` does not depend on low, and its carry-save pair is formed ahead of the loop:
+follow it. ``T`` does not depend on low, and its carry-save pair is formed ahead of the loop in
+the cycle after the merge issues the segment:
 
 ============ ==================================================================================
 Stage        Work
 ============ ==================================================================================
-Terms        Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after the bin shifted
+Reduce       Addend ``range - rLPS`` of every LPS (``rLPS`` is the range after the bin shifted
              right by its shift), the value of every bypass run times its range, the position of
-             every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush
-Reduce       Every term moved to its position, nine terms reduced to two by carry-save adders
+             every term and ``S``. A terminate bin of value 1 takes 2 more shifts for the flush.
+             Every term is moved to its position, and the nine terms are reduced to two by
+             carry-save adders
 Update       ``(low << S) + T`` by one add of the shifted low and both words of the pair. Bits 9
              to 0 are the new low, the only loop of stage 3, and bits 45 to 10 are the chunk
 ============ ==================================================================================
@@ -517,19 +519,19 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +177.0 ps
-Stage 1 window                                ``u_hpc.u_window``          +322.5 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +319.5 ps
-Front                                         ``u_front``                 +922.4 ps
-Bypass merge                                  ``u_merge``                 +274.1 ps
-Low update, terms and reduction               ``u_low``                   +742.3 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +560.3 ps
-Bit packer and marks                          ``u_pack``                  +440.6 ps
-Output hold and output FIFO                   ``u_hold``                  +570.4 ps
-Descriptor FIFO                               ``u_desc_fifo``             +453.1 ps
-Regular group FIFO                            ``u_reg_fifo``              +708.8 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +158.5 ps
-Worst, output ports included                                              +158.5 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +136.9 ps
+Stage 1 window                                ``u_hpc.u_window``          +222.6 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +355.9 ps
+Front                                         ``u_front``                 +782.2 ps
+Bypass merge                                  ``u_merge``                 +158.3 ps
+Low update, reduction and update              ``u_low``                   +381.9 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +635.2 ps
+Bit packer and marks                          ``u_pack``                  +429.1 ps
+Output hold and output FIFO                   ``u_hold``                  +253.1 ps
+Descriptor FIFO                               ``u_desc_fifo``             +300.0 ps
+Regular group FIFO                            ``u_reg_fifo``              +466.3 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +162.6 ps
+Worst, output ports included                                              +136.9 ps
 ============================================= =========================== ========
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -538,7 +540,7 @@ Worst, output ports included                                              +158.5
   abort gate of the descriptor push into the credit check of the merge and its busy flag. The
   credit now counts the emit stage's registered descriptor valid.
 
-The hold slack before clock tree synthesis is -6.6 ps, from input ports with 20 ps of minimum
+The hold slack before clock tree synthesis is -6.9 ps, from input ports with 20 ps of minimum
 delay. Placement, routing and the fast corner have not been run on this unit.
 
 Throughput
@@ -712,9 +714,9 @@ Job                                     Property, engine and depth              
                                         bin. Induction of depth 1 in two tasks, smtbmc
                                         bitwuzla
 ``cabac/cabac_low``                     ``alr_cabac_low`` with any segments that meet   proved,
-                                        the rules below. The terms stage holds the      5 s
-                                        addends, run products and positions of its
-                                        segment and a total shift of at most 35, the
+                                        the rules below. The terms formed from each     5 s
+                                        segment are its addends, run products and
+                                        positions and a total shift of at most 35, the
                                         reduce stage is the tree of
                                         ``cabac_low_tree``, and low, the bit above it
                                         and the chunk equal low shifted by the segment
@@ -729,17 +731,17 @@ Job                                     Property, engine and depth              
 ``cabac/cabac_low_serial``              The bin-serial update of low over any segment   proved,
                                         that meets the rules below equals the sum of    116 s
                                         low, the addends and the bypass bin values,
-                                        each at the position that the terms stage
+                                        each at the position that the low update
                                         uses. Induction of depth 1, smtbmc bitwuzla
 ``cabac/cabac_low_place``               For every bin of such a segment, the shifts     proved,
                                         after its add, counted bin by bin from the end  3 s
                                         of the segment, equal the position that the
-                                        terms stage uses, and all shifts together equal
+                                        low update uses, and all shifts together equal
                                         the segment's total shift. No state, one step,
                                         smtbmc bitwuzla
 ``cabac/cabac_low_run``                 A run of up to 8 bypass bins coded one bin at a proved,
                                         time from a low of zero equals its range times  14 s
-                                        its bins, the product that the terms stage
+                                        its bins, the product that the low update
                                         forms. The check has no state, so its one step
                                         covers every range, length and value. smtbmc
                                         bitwuzla
@@ -772,7 +774,7 @@ Job                                     Property, engine and depth              
                                         two bytes. Runs of fewer than 1,000 bits and
                                         slices of fewer than 3,000 bits. Induction of
                                         depth 2, smtbmc bitwuzla
-``cabac/cabac_low_product``             Every run product of the terms stage, range     proved,
+``cabac/cabac_low_product``             Every run product of the low update, range      proved,
                                         times bins, equals the sum of its partial       7 s
                                         products, that sum moved up by any place from 0
                                         to 35 equals the sum of the partial products
@@ -807,7 +809,7 @@ Job                                     Property, engine and depth              
                                         and progress from the merge's stand-in to the
                                         output by a rank, see Coder miter. Induction of
                                         depth 1, smtbmc bitwuzla, and bounded checks of
-                                        depth 35 and 24 (the full hold), abc bmc3
+                                        depth 27 and 24 (the full hold), abc bmc3
 ``cabac/open/cabac_join``               Progress to the merge within 34 cycles by a     fails
                                         bounded check, abc bmc3
 ======================================= =============================================== ==========
@@ -878,7 +880,7 @@ the addends, run products and positions of each segment, its reduce stage to the
 and the chunk to low shifted by the segment plus the carry-save pair. ``cabac_low_tree`` shows
 that this equals the sum of the shifted low and the nine terms. ``cabac_low_serial`` shows that
 the bin-serial update equals the sum of the shifted low, the addends and every bypass bin's
-value at the positions of the terms stage, and ``cabac_low_place`` that those positions are the
+value at the positions of the low update, and ``cabac_low_place`` that those positions are the
 shifts that follow each bin in the standard's order. ``cabac_low_product`` proves that each run
 product is the sum of its partial products, each the range moved up by the index of a bin of
 value 1, and that these are the adds of the run's bins at the run's position plus their index.
@@ -893,7 +895,7 @@ In ``cabac_low`` the expected terms are formed from the same input as the design
 that equal logic is merged before the solver runs. The serial update of ``cabac_low_serial`` is
 carried out one bit of one add per cycle, column by column and within a column bin by bin, with
 a carry for every add, so that each induction step sees one full adder. Checks that compared
-word-level forms directly did not finish: the terms stage against a bin-serial model in one
+word-level forms directly did not finish: the terms against a bin-serial model in one
 step was stopped after 3 minutes (smtbmc bitwuzla), a nine-term Horner evaluation against the
 sum of its terms after 2 minutes (smtbmc yices), the carry-save pair against a chain of eight
 adders ran past 5 minutes (smtbmc yices and smtbmc bitwuzla), and walks that took a whole
