@@ -556,22 +556,30 @@ QP takes the 16 frames of the throughput list (verification manual, Throughput f
 === ==================
 QP  Enable duty
 === ==================
-12  94.9% (95.8%)
-22  91.9% (94.6%)
-27  88.0% (92.0%)
-37  78.7% (86.6%)
-51  59.0% (74.5%)
+12  94.6% (95.6%)
+22  91.3% (93.9%)
+27  86.8% (90.9%)
+37  76.8% (84.6%)
+51  55.6% (70.1%)
 === ==================
 
-At QP 22 the coder takes 3.63 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.67 bins per cycle, so that target is met. The duty target at QP 37
 is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
-``uniform_37`` with 1,448.5 bins per macroblock at 4.32 bins per cycle and ``quadrants_37`` with
-552.4 at 3.81, and the coder is clocked for most of their window. The other seven are bound by
-the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.49 bins
+``uniform_37`` with 1,448.5 bins per macroblock at 4.36 bins per cycle and ``quadrants_37`` with
+552.4 at 3.87, and the coder is clocked for most of their window. The other seven are bound by
+the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.67 bins
 per cycle). A clocked cycle always takes a step (see Abort, idle and clock enable), and most
 take a transfer from ``alr_se``, so the clocked cycles of a frame bound by the pixel pipeline
 follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cycles in which
 the last segments of each macroblock pass stage 3 on their own.
+
+A macroblock of ``flat128_37`` that arrives alone, with 10 bins in three groups from
+``alr_se``, keeps the clock on for 12 to 14 cycles: three transfers, one cycle before the first
+stage 2 result, three or four results, the last segment one cycle after the last result, three
+cycles from the last segment to the verdict, and one to three cycles in which the hold passes
+the mark and any data item behind the verdict to alr_nal. The fourth result comes from the
+hybrid path coverage, which codes four bins in one cycle only when one of them is an LPS, so
+ten bins that are all MPS take four groups.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes

@@ -435,20 +435,20 @@ their figures by QP, with the macroblock that took the longest loop time.
 ==== ====== ========== ========== ======================= ============== ===============
 QP   Frames Loop avg   Loop max   At                      ``alr_fd`` on  ``alr_rec`` on
 ==== ====== ========== ========== ======================= ============== ===============
-12   16     40.4       94         flat255, macroblock 0   34.2           38.4
-22   16     39.6       94         flat255, macroblock 0   33.5           38.0
-27   16     39.2       94         flat255, macroblock 0   33.2           37.6
-37   16     38.4       95         diagonal, macroblock 16 32.5           37.0
-51   16     36.3       107        diagonal, macroblock 16 31.2           34.9
+12   16     40.4       94         flat255, macroblock 0   34.2           38.5
+22   16     39.6       94         flat255, macroblock 0   33.5           37.9
+27   16     39.2       94         flat255, macroblock 0   33.1           37.6
+37   16     38.4       95         diagonal, macroblock 16 32.6           37.0
+51   16     36.3       106        diagonal, macroblock 16 31.3           34.9
 ==== ====== ========== ========== ======================= ============== ===============
 
 Over the list the loop averages 38.8 cycles per macroblock against 64, and the frames
 alternating the types average 54.1 against 64. One macroblock passes 96: macroblock 16 of
-diagonal at QP 51, the first of its row after the loop ran empty, takes 107 cycles. Its setup
+diagonal at QP 51, the first of its row after the loop ran empty, takes 106 cycles. Its setup
 after the transfer, four round trips in series (a later candidate wins every block) and its
 record after the last commit all fall inside that time, as in the first-macroblock row of
 Budget. The maxima above 90 of the other frames are all at
-macroblock 0 or 16, the first of a row, after the loop ran empty. At QP 37 ``alr_fd`` is enabled 32.5 cycles per macroblock and ``alr_rec`` 37.0,
+macroblock 0 or 16, the first of a row, after the loop ran empty. At QP 37 ``alr_fd`` is enabled 32.6 cycles per macroblock and ``alr_rec`` 37.0,
 within the 44 asked for.
 
 Clock gating

@@ -823,7 +823,7 @@ Known failures
 listed variant still runs, and ``dv/bin/run_tests`` reports its failure as ``KNOWN`` without
 failing ``make test``. A variant that measures targets is listed with the field ``targets=``
 ahead of its reason. The field holds one ``KEY:FIGURE`` entry for each missed target, separated
-by commas (``targets=loop_max:107,duty_cabac_qp37:76.0%``). A figure is a decimal number, with
+by commas (``targets=loop_max:106,duty_cabac_qp37:76.8%``). A figure is a decimal number, with
 ``%`` where the ``TARGET`` line prints one. Such a variant is reported as ``KNOWN`` only when its
 run meets all of these conditions:
 
@@ -843,13 +843,22 @@ reported as ``KNOWN`` whatever makes it fail. ``dv/bin/mutants`` runs each row t
 ``dv/bin/run_tests``, so a fault that makes a listed variant miss another target, move a listed
 one further from its limit, or fail in any other way, counts as killed.
 
-The rule was checked once, on 2026-12-22, with ``TESTS='^top\.targets$' JOBS=2 make test``, on
-the RTL before the stage 3 clock of ``alr_cabac`` was changed. There ``top.targets`` missed
-``loop_max`` (106 against 96) and ``duty_cabac_qp37`` (76.0% against 70%), and the run reported
-``KNOWN top.targets missed duty_cabac_qp37, loop_max`` and exited with 0. On a scratch copy with
-the bins-per-cycle target raised from 3 to 4 (3.66 measured), the variant also missed
-``bins_qp22``, and the run reported ``FAIL top.targets missed targets not listed: bins_qp22``
-and ``0 passed, 1 failed`` and exited with an error.
+The rule was run on 2026-12-22 with ``TESTS='^top\.targets$' JOBS=2 dv/bin/run_tests
+dv/top/top``, with the ``dv/bin/run_tests`` of this tree and ``top.targets`` listed as
+``targets=loop_max:106,duty_cabac_qp37:76.8%``. On the RTL of commit f1b2d1a, from before the
+latency of the coder's stages was cut, the variant missed ``loop_max`` (106) and
+``duty_cabac_qp37`` (79.6%), and the run printed ``FAIL top.targets duty_cabac_qp37 at 79.6% is
+further from its limit of 70% than the listed 76.8%`` and exited with 1. On the present RTL it
+missed the same two targets at 106 and 76.8%, printed ``KNOWN top.targets missed
+duty_cabac_qp37 76.8% (listed 76.8%), loop_max 106 (listed 106)`` and exited with 0. On the RTL
+of f1b2d1a, scratch copies of the list gave ``KNOWN`` with the duty listed at 80.0%, and
+``FAIL`` with ``listed figure eighty of duty_cabac_qp37 does not parse`` and with ``targets=
+lists loop_max without a figure``. Before the rule compared figures, a run on the RTL of
+commit e15f861, from before stage 3 got its clock from its own work, missed ``loop_max`` (106)
+and ``duty_cabac_qp37`` (76.0%). On a scratch copy with the bins-per-cycle target raised from 3
+to 4 (3.66 measured), the variant also missed ``bins_qp22``, and the run reported ``FAIL
+top.targets missed targets not listed: bins_qp22`` and ``0 passed, 1 failed`` and exited with an
+error.
 
 Power
 ~~~~~
@@ -2052,6 +2061,11 @@ Rows 17, 18, 22, 23, 24, 28, 29, 47 and 50 are caught by their tests. Row 19 sur
 Row 81 follows its line in ``alr_cabac`` after stage 3 got its clock from its own work alone.
 The drain flag whose end it tested is gone, and its fault, ``==`` and ``!=`` swapped on the test
 of the low pipeline, now sits on the busy term of stage 3, with its old and new text updated.
+
+Row 36 follows its line in ``alr_cabac_low`` after the low update went from five stages to
+two. The add of the low halves of the carry-save pair, whose width cast it turned from ``+`` to
+``-``, is gone, and the same fault now turns the first ``+`` of the update stage's add, which
+forms the new low and the chunk from the pair, into ``-``.
 
 Rows 41 and 61 follow their lines in ``alr_nal_beat`` after the abort moved from the ready of the
 beat assembler to its take. Each keeps its fault, ``&&`` to ``||`` after the first term, on the

@@ -2,7 +2,7 @@
 
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
 frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second for
-frames of at most 247 bins per macroblock on average (see Measured results), on one 533 MHz
+frames of at most 142 bins per macroblock on average (see Measured results), on one 533 MHz
 clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
 the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
 one level interrupt. Its decision and entropy-coding
@@ -121,16 +121,16 @@ failure.
 | Final bits of a macroblock sent on without its verdict, from its run and its own bits | at most 16,000 | at most 15,744 | `make bound` |
 | Push floor of a 176x144 job in one slice, and the frame at that cap | (stated, no target) | 13,663 bytes, 83 of 99 macroblocks reduced, 1,684 bytes written | `make test` (`top.cap`) |
 | Pixel-pipeline cycles per macroblock, average over the throughput list | at most 64 | 38.8 | `make test` (`top.perf`) |
-| Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 107 (missed) | `make test` (`top.perf`) |
+| Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 106 (missed) | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.63 | `make test` (`top.perf`) |
-| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 183.3 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 249 bins per macroblock (3.63 bins per cycle over 68.5 cycles) | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.67 | `make test` (`top.perf`) |
+| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 182.6 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 142 bins per macroblock (68.5 cycles at 2.08 bins per cycle, the lowest rate of a frame bound by entropy coding, `rgbtestsrc_37`) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.5% / 29.6% / 33.4% / 78.7% (`alr_cabac` missed) | `make test` (`top.perf`) |
-| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.5 / 37.0 | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.7% / 29.8% / 33.6% / 76.8% (`alr_cabac` missed) | `make test` (`top.perf`) |
+| Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.6 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 27 | at most 3% more, at most 0.1 dB lower | 0.56% fewer, 0.086 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -184,7 +184,7 @@ and `alr_fetch` at MAX_WIDTH 1920.
 Each line is a feature not yet built, a missed target, a failing test or a known weakness, with
 its reason.
 
-- The pixel pipeline misses its maximum over the throughput list after two attempts: 107
+- The pixel pipeline misses its maximum over the throughput list after two attempts: 106
   cycles against 96 (`diagonal_51`, macroblock 16, the only macroblock above 96). It follows a
   loop that ran empty and is counted from its transfer into `alr_fd`, so its source and
   top-line loads and four round trips in series, each won by a later candidate, fall inside its
@@ -209,11 +209,14 @@ its reason.
   argued from the per-block bounds and not proved. The per-block bounds are checked to depth 52
   in `make formal`. Their induction step of depth 44 passed outside it, and the job with its own
   base case (`open/fd_sched_bound_induct.sby`) was not run to the end.
-- The enable duty of `alr_cabac` at QP 37 is 78.7% (target 70%), after two attempts. Nine of
-  the 16 frames at QP 37 are bound by entropy coding, and almost every clocked cycle of the
-  coder takes a transfer from `alr_se` or moves the last segments of a macroblock through stage
-  3, so gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by
-  less than one point and was not kept.
+- The enable duty of `alr_cabac` at QP 37 is 76.8% (target 70%), after two attempts, and above
+  the 76.0% it had while the last segments of a macroblock waited in stage 3 for the bins of the
+  next one. Stage 3 now runs in every cycle in which it holds work, so a macroblock that arrives
+  alone keeps the clock on from its first transfer until its mark leaves (12 to 14 cycles on
+  `flat128_37`, see `doc/entropy.rst`, Throughput). Nine of the 16 frames at QP 37 are bound by
+  entropy coding, and almost every clocked cycle of the coder takes a transfer from `alr_se` or
+  moves work through the stages, so gating idle cycles cannot reach 70%. Batching the transfers
+  of `alr_se` moved the duty by less than one point and was not kept.
 - `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
   its plan, because it waits for the coder's verdict after every macroblock that could be
   withdrawn.
@@ -335,10 +338,10 @@ its reason.
 - Mutant row 31 shows that the flush and reset of `loop.default` do not catch valid bits of the
   inverse transform kept through them. Only `loop.schedule` catches it.
 - A frame whose every macroblock passes the limit of 3,200 bits and is sent again as I_PCM
-  (`uniform_12`, 32 macroblocks) takes 1,840.9 cycles per macroblock over its frame interval
+  (`uniform_12`, 32 macroblocks) takes 1,836.6 cycles per macroblock over its frame interval
   (`top.perf`, column e2e/mb). Each macroblock is coded in full, withdrawn and coded again as
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
   but such a frame codes far below the 4320p60 rate.
 - `top.targets` fails on the two missed targets above, which `dv/known_failures.txt` lists with
-  their figures (`loop_max` at 107 and `duty_cabac_qp37` at 76.0%).
+  their figures (`loop_max` at 106 and `duty_cabac_qp37` at 76.8%).
