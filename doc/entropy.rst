@@ -532,7 +532,14 @@ Descriptor FIFO                               ``u_desc_fifo``             +300.0
 Regular group FIFO                            ``u_reg_fifo``              +466.3 ps
 Item register, other FIFOs, control, ports    ``alr_cabac``               +162.6 ps
 Worst, output ports included                                              +136.9 ps
-============================================= =========================== ========
+============================================= =========================== ===============
+
+The timing target is met with no failing endpoint. The netlist has 148,964 cells and
+21,136 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path lies in
+the stage 2 range loop, and the worst path outside ``alr_cabac_hpc`` runs from the count of the
+coded FIFO into the bypass buffer of the merge (+158.3 ps). Earlier runs missed on two paths,
+both fixed in the RTL:
+
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
   ends that path in front of the hold.

@@ -232,9 +232,11 @@ levels of stage 1 into ``u_fwd/row_a_r`` and has +74.5 ps. In ``alr_cd`` the wor
 register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``) and has +490.6 ps.
 ``alr_fd`` had 165,864 cells and +139.9 ps on the same path before the luma record changed.
 
-The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The four
-runs were made one after the other at nice level 5, beside a whole-design synthesis and the
-layout of ``alr_regs``, under a load of 8 to 12. They took 4, 1.5, 1.5 and 8 minutes. In ``alr_fetch``
+The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The
+first three runs were made one after the other at nice level 5, beside a whole-design synthesis
+and the layout of ``alr_regs``, under a load of 8 to 12, and took 4, 1.5 and 1.5 minutes. The
+``alr_cabac`` run, at nice level 5 beside two whole-design syntheses and the test suite, took 5
+minutes. In ``alr_fetch``
 and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few gates,
 apart from the read pointer compare of ``alr_nal_axi``, which wakes the writer when the host frees
 ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone.

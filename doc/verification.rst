@@ -2698,12 +2698,12 @@ X with every control output known.
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 147,788 (8 memory macros)
+     - 148,964 (8 memory macros)
      - ``cabac.stall``
-     - 21,057, the whole case
+     - 19,373, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown
-       payload in 5,744 output transfers, 47 bit counts and 55 verdicts. Both replays from
-       random contents pass too.
+       payload in any of the 19,368 cycles compared after reset. Both replays from random
+       contents pass too.
    * - ``alr_chroma``
      - 209,921
      - ``chroma.default``
@@ -2739,8 +2739,9 @@ X with every control output known.
        all 396 compared cycles.
 
 Icarus run time and peak memory of the replays above. The rows of ``alr_regs``, ``alr_nal``,
-``alr_fetch`` and ``alr_cabac`` were measured at a load of 4 to 13 on the machine's eight cores,
-beside a whole-design synthesis, and the others while other builds and layouts kept the load at
+``alr_fetch`` were measured at a load of 4 to 13 on the machine's eight cores, beside a
+whole-design synthesis, that of ``alr_cabac`` at a load of 4 to 9 beside two whole-design
+syntheses and the test suite, and the others while other builds and layouts kept the load at
 8 to 25.
 
 .. list-table::
@@ -2790,11 +2791,11 @@ beside a whole-design synthesis, and the others while other builds and layouts k
      - 310 MB
      - 9.9 cycles/s
    * - ``alr_cabac``
-     - 9 s
-     - 7 s
-     - 441 s
-     - 518 MB
-     - 48 cycles/s, and 279 s and 286 s with 575 MB for the two replays from random contents
+     - 10 s
+     - 8 s
+     - 547 s
+     - 521 MB
+     - 35 cycles/s, and 422 s and 406 s with 575 MB for the two replays from random contents
    * - ``alr_chroma``
      - 38 s
      - 27 s
@@ -2855,7 +2856,8 @@ this machine. ``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>`` takes the netlis
 ``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8. It runs the case
 ``single`` of ``top.basic`` alone in the RTL and replays its first 6,000 cycles, which hold the
 reset, the register writes and the whole first frame (64x64 at QP 22) up to its interrupt and
-report. With the netlist of the present RTL (1,772,734 cells and 108 memory macros) the RTL run
+report. With the netlist of the RTL of commit f1b2d1a (1,772,734 cells and 108 memory macros)
+the RTL run
 passed and recorded its vectors, and the Icarus compiler stopped with ``std::bad_alloc`` under
 an address-space limit of 12 GiB (``prlimit --as``). Under a limit of 16 GiB it stopped the same
 way after 99 s with a peak resident size of 16.0 GB. The compiler needs 1.50 GB for the
