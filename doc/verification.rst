@@ -2857,9 +2857,8 @@ this machine. ``make gls GLS_UNITS=top GLS_SYNTH_TOP=<folder>`` takes the netlis
 ``single`` of ``top.basic`` alone in the RTL and replays its first 6,000 cycles, which hold the
 reset, the register writes and the whole first frame (64x64 at QP 22) up to its interrupt and
 report. With the netlist of the RTL of commit f1b2d1a (1,772,734 cells and 108 memory macros)
-the RTL run
-passed and recorded its vectors, and the Icarus compiler stopped with ``std::bad_alloc`` under
-an address-space limit of 12 GiB (``prlimit --as``). Under a limit of 16 GiB it stopped the same
+the RTL run passed and recorded its vectors, and the Icarus compiler stopped with
+``std::bad_alloc`` under an address-space limit of 12 GiB (``prlimit --as``). Under a limit of 16 GiB it stopped the same
 way after 99 s with a peak resident size of 16.0 GB. The compiler needs 1.50 GB for the
 147,788 cells of ``alr_cabac``, about 10 KB a cell, which gives about 18 GB for the whole
 design, and the replay itself would need about 6.4 GB at the 3.5 KB a cell of ``alr_cabac``.
