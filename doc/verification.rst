@@ -2537,8 +2537,8 @@ their first error. The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, 
 coverage build of ``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
-21 min 38 s without it and must stay under 45, and the coverage run alone (24 minutes at ``JOBS=4``) takes
-more than the 23 minutes left. It runs outside CI, like ``make pnr``.
+28 min 2 s without it, beside two whole-design syntheses, and must stay under 45, and the
+coverage run alone (24 minutes at ``JOBS=4``) takes more than the 17 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
