@@ -104,15 +104,16 @@ Whole design
 
 ``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was run on the present
 RTL. The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run was at nice
-level 5 on the shared eight-core machine under a load of 6 to 12. Synthesis took 1 hour 9
-minutes, 76% of it in the mapping by ABC, which handles the kept modules one at a time, with a
-peak of 5.8 GB. The timing report took 2 minutes.
+level 5 on the shared eight-core machine under a load of 4 to 12, beside a second whole-design
+synthesis and the test suite. Synthesis took 1 hour 12 minutes, most of it in the mapping by
+ABC, which handles the kept modules one at a time, with a peak of 5.8 GB. The timing report
+took 2 minutes.
 
 ======================================= ==============================
 Figure                                  Value
 ======================================= ==============================
-Cells, macros included                  1,772,734
-Area                                    364,977 µm²
+Cells, macros included                  1,771,542
+Area                                    364,767 µm²
 ``fakeram_256x128``                     98
 ``fakeram7_256x32``                     10
 Clock gates (``ICGx1_ASAP7_75t_R``)     10
@@ -132,23 +133,22 @@ Unit           Worst setup  Worst path
                slack (ps)
 ============== ============ ===================================================================
 ``alr_rec``    +69.9        ``u_rec/inject_quad_r[0]`` to ``u_rec/u_dequant/o_deq[413]``
+``alr_cabac``  +104.2       ``u_cabac/u_coded_fifo.o_count[0]`` to ``u_cabac/u_merge/buffer_r[9]``
 ``alr_regs``   +118.1       ``i_pwdata[1]`` to ``u_regs/value_ok_r``
-``alr_cabac``  +127.4       stage 2 range loop, ``u_hpc.u_range`` lane 0 ``unit_in[6]`` to
-                            ``unit_in[7]``
-``alr_se``     +159.6       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_se``     +145.1       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
 ``alr_chroma`` +189.0       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
 ``alr_fetch``  +289.8       ``u_fetch.u_rowbuf/s2_valid_r[0]`` to a row buffer macro address
 ``alr_fd``     +343.7       ``u_fd/u_ref/valid_r[1]`` to ``u_fd/u_satd/row1_r``
+``alr_rc``     +385.4       ``u_cabac/u_emit/desc_final_r[0]`` to ``u_rc/row_sum_r[31]``
 ``alr_top``    +411.8       ``u_regs/size_mbs_r[6]`` to the output ``o_pslverr``
-``alr_rc``     +416.6       ``u_cabac/u_emit/desc_final_r[0]`` to ``u_rc/row_sum_r[31]``
+``alr_nal``    +466.0       a read word of the ``u_cabac/u_hold`` RAM to ``u_nal/mbs_term_r[23]``
+``alr_nbr``    +633.8       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
 ``alr_cd``     +642.7       to ``u_cd.u_load/request_line_r[2]``
-``alr_nbr``    +680.0       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
-``alr_nal``    +712.1       ``u_cabac/u_hold`` to ``u_nal/mbs_term_r[23]``
 ============== ============ ===================================================================
 
 The clock gates sit in ``alr_top`` itself. A second OpenSTA run on the same netlist, which
-read the slack of every gate enable pin and every output port, gives +539.3 ps at the worst gate
-enable (``g_gate[5]``), so every path into a gate enable, from one unit's valid or ready into
+read the slack of every gate enable pin and every output port, gives +477.9 ps at the worst gate
+enable (``g_gate[4]``, from ``u_fd/u_fetch/load_above_r``), so every path into a gate enable, from one unit's valid or ready into
 another unit's gate included, meets the period with at least that slack. The worst output is
 ``o_pslverr`` (+411.8 ps) and the next ``o_prdata[15]`` (+702.4 ps).
 
@@ -589,7 +589,7 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - not measured in this run
      - Not attempted
    * - ``alr_top``
-     - 1,772,734
+     - 1,771,542
      - Exceeds this machine (about 60,000 cells take 18 GB). The count is from the whole-design
        run above.
 

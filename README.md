@@ -151,7 +151,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,772,734 cells, 108 macros | +69.9 ps, in `alr_rec` | `make synth` |
+| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,771,542 cells, 108 macros | +69.9 ps, in `alr_rec` | `make synth` |
 | `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
