@@ -238,11 +238,15 @@ module alr_cabac
   );
 
   always_comb begin
-    coded_in         = '0;
-    coded_in.kind    = SEG_BINS;
-    coded_in.count   = result_count;
-    coded_in.results = results;
-    coded_push       = result_valid;
+    direct         = '0;
+    direct.kind    = SEG_BINS;
+    direct.count   = result_count;
+    direct.results = results;
+  end
+
+  always_comb begin
+    coded_in   = direct;
+    coded_push = result_valid;
     if (!result_valid) begin
       coded_in.count    = '0;
       coded_in.kind     = token_kind;
@@ -278,13 +282,6 @@ module alr_cabac
     end else begin
       head_taken_r <= coded_pop && !stored_live;
     end
-  end
-
-  always_comb begin
-    direct         = '0;
-    direct.kind    = SEG_BINS;
-    direct.count   = result_count;
-    direct.results = results;
   end
 
   assign stored_live = stored_valid && !head_taken_r;
