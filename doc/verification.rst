@@ -419,11 +419,24 @@ Variant                     MAX_WIDTH READ_OUTSTANDING Cases
 ``top.reset_transfer_1920`` 1920      2                reset_transfer
 ``top.abort_errors_1920``   1920      2                abort_errors
 ``top.idr_abort_1920``      1920      2                idr_abort
+``top.isolated_limit``      7680      4                isolated_limit
+``top.isolated_held_1920``  1920      2                isolated_limit, with write responses held back for
+                                                       200 to 4,000 cycles at a time (``+b_hold=200:4000``)
+``top.isolated_reset``      7680      8                isolated_reset
+``top.narrow_limit``        7680      8                narrow_limit
+``top.narrow_limit_1920``   1920      2                narrow_limit
+``top.flat_slices``         7680      4                flat_slices, with write responses held back for 100
+                                                       to 3,000 cycles at a time (``+b_hold=100:3000``)
+``top.force_cabac``         7680      8                force_cabac
+``top.pcm_stop_points``     7680      4                pcm_stop_points
 ``lockstep.default_N``      7680      8                The lockstep case of seed N, 1 to 6, with
                                                        ``+force_changes`` at seed 6 (see
                                                        `Lockstep testbench`_)
 ``lockstep.narrow_N``       1920      2                The lockstep case of seed N, 7 to 10, with
                                                        ``+force_changes`` at seed 10
+``lockstep.limit_cabac``    7680      8                lockstep_limit, with only the clock of alr_cabac
+                                                       forced in the second copy (``+force_mask=100``)
+``lockstep.limit_changes``  1920      2                lockstep_limit, with ``+force_changes``
 =========================== ========= ================ ===================================================
 
 =============== ======================================================================================
@@ -563,6 +576,42 @@ idr_abort       A 32x32 frame, a 32x32 job pushed with ARREADY held low and abor
                 its source is read, and a 32x32 frame, which must carry the other
                 ``idr_pic_id`` than the first. Then a frame cut by a read error with a job
                 behind it, and a frame after them.
+isolated_limit  Small frames whose macroblocks reach the coder one at a time behind read latencies
+                of 200 to 400 cycles, converted to I_PCM at QP 0 and 12 in whole frames, slices
+                of one macroblock and of one row, between flat frames at QP 37 and 51 in the same
+                slice sizes, on a 4 KB ring that the reader holds for 20,000 cycles, then with
+                the write channel stalled for 20,000 cycles
+isolated_reset  Resets after 2 and 5 macroblocks and with two write bursts in flight, and aborts
+                after 3 and 5 macroblocks, in frames of such isolated macroblocks converted in
+                slices of one macroblock and of one row, an abort of a converted frame with the
+                4 KB ring held full, and a reset 3,000 cycles after a push, each followed by a
+                frame with conversions or a flat frame at QP 37 or 51
+narrow_limit    Frames one macroblock wide under target-bits rate control: the ``narrow_stop``
+                frame in one slice and in slices of one macroblock under write stalls, noise
+                converted to I_PCM and flat frames at QP 37 and 51 in slices of one macroblock
+                with isolated macroblocks and the write channel stalled for 20,000 cycles, a
+                reset with two write bursts in flight, an abort after 4 macroblocks followed by
+                the ``narrow_stop`` frame, and 30 random frames (``random_narrow`` with seed 17),
+                all on a 4 KB ring
+flat_slices     ``flat0``, ``flat128``, ``flat255`` and ``hramp`` at QP 37 and 51 in slices of
+                one macroblock, of two and of one row, some under target-bits rate control,
+                between frames converted to I_PCM, on a 4 KB ring read slowly by the host, with
+                the reader held for 10,000 cycles, the write channel stalled for 15,000 cycles
+                and a reset with a write burst in flight
+force_cabac     CLK_FORCE.CABAC set through conversions in slices of one macroblock and of one
+                row, flat frames at QP 37 and 51, a held ring, write stalls, the ``narrow_stop``
+                frame in slices of one macroblock and a reset after 2 macroblocks. It is cleared
+                before an abort after 3 macroblocks and before the end, because the quiet window
+                that follows each requires every unit clock to stop.
+pcm_stop_points 61 aborts and 26 resets 100 to 9,100 cycles after the push of frames of isolated
+                macroblocks converted to I_PCM in slices of one macroblock and of one row, and of
+                flat frames at QP 51, under write stalls, each followed by a converted frame or a
+                flat frame at QP 37
+lockstep_limit  The case of the ``lockstep.limit_*`` variants (see `Lockstep testbench`_):
+                converted isolated macroblocks, slices of one macroblock and of one row, flat
+                frames at QP 37 and 51, frames one macroblock wide under target-bits rate
+                control, a held 4 KB ring, an abort with the ring full and a reset with two write
+                bursts in flight
 =============== ======================================================================================
 
 In ``top.write_stall`` the testbench reads the pointers of the coder's output hold through the
@@ -927,6 +976,10 @@ about one round of its loop in 32, inverted in the forced copy as always. ``+for
 names the bits that differ between the copies (3FF by default). A mask of 0 runs both copies
 alike, and 2FF keeps the clock of alr_cabac the same in both.
 
+With ``+case=NAME`` the prepare step takes the top-level case file of that name instead of
+drawing one, together with its pixel files. Only the statements of the reduced host can be used
+there (no ``abort mb``, ``abort rc``, ``reset mb``, ``write_stall`` or ``clk_force``).
+
 Loop schedule test
 ------------------
 
@@ -1013,20 +1066,26 @@ after it. Slices 3 and 7 are cut by a flush and by a reset. Slices 8 and 9 build
 slices hold random macroblocks, with an I_PCM macroblock first, last, in the middle or alone.
 Besides its stall percentage, the output stops for 300 cycles in about one cycle in 1,000.
 
-============= ==== ====== ============= ==========================================================
-Variant       Seed Slices Output stall  Purpose
-============= ==== ====== ============= ==========================================================
-``stall``     1    12     30%           All slice kinds with a busy output
-``stream``    2    16     none          Bins at the coder's own rate
-``slow``      3    10     75%           A mostly stalled output
-``nobypass``  4    10     30%           No bypass bins, so the bypass channel stays idle
-``short``     106  2      none          No bypass bins. The last segment of a slice enters stage 3
-                                        with nothing behind it
-``hold_full`` 7    6      20%           The output hold full of committed words, and full with
-                                        words not committed (``+hold_full``, see below)
-``pause``     8    12     none          Both channels stop after each macroblock that is neither
-                                        withdrawn nor awaited (``+pause=100``, see below)
-============= ==== ====== ============= ==========================================================
+=============== ==== ====== ============= ==========================================================
+Variant         Seed Slices Output stall  Purpose
+=============== ==== ====== ============= ==========================================================
+``stall``       1    12     30%           All slice kinds with a busy output
+``stream``      2    16     none          Bins at the coder's own rate
+``slow``        3    10     75%           A mostly stalled output
+``nobypass``    4    10     30%           No bypass bins, so the bypass channel stays idle
+``short``       106  2      none          No bypass bins. The last segment of a slice enters stage 3
+                                          with nothing behind it
+``hold_full``   7    6      20%           The output hold full of committed words, and full with
+                                          words not committed (``+hold_full``, see below)
+``pause``       8    12     none          Both channels stop after each macroblock that is neither
+                                          withdrawn nor awaited (``+pause=100``, see below)
+``hold_stall``  9    12     75%           The output hold full under a mostly stalled output
+                                          (``+hold_full``)
+``hold_pause``  10   12     40%           The output hold full with both channels stopping after
+                                          macroblocks (``+hold_full +pause=100``)
+``slices_many`` 11   40     50%           Many short slices, with I_PCM macroblocks alone in their
+                                          slice
+=============== ==== ====== ============= ==========================================================
 
 With ``+pause=P`` the testbench picks, with probability P%, macroblocks that are neither
 withdrawn nor awaited and are followed by another of their slice. After the last bins of such a
