@@ -52,7 +52,7 @@ works. The regular FIFO holds 8 groups of up to 4 entries and the bypass FIFO 8 
 to 8 bins. A group that arrives while the regular FIFO is empty is also the head group in its
 own cycle, and it is written only when the front leaves part of it. ``alr_cabac_front`` takes
 the entries of the head group from its current index up to the next slice token, at most 4,
-and offers them to stage 1 from a register. A run also
+and offers them to stage 1 in the same cycle, which reads their contexts at once. A run also
 ends after the bin that closes a macroblock (``mb_end``). A slice
 start, slice end or ``REG_PCM`` entry is passed on as a token only once the bins before it have
 left stage 2, so it enters the FIFO towards stage 3 in bin order. A slice start also starts the
@@ -519,26 +519,28 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +136.9 ps
-Stage 1 window                                ``u_hpc.u_window``          +222.6 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +355.9 ps
-Front                                         ``u_front``                 +782.2 ps
-Bypass merge                                  ``u_merge``                 +158.3 ps
-Low update, reduction and update              ``u_low``                   +381.9 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +635.2 ps
-Bit packer and marks                          ``u_pack``                  +429.1 ps
-Output hold and output FIFO                   ``u_hold``                  +253.1 ps
-Descriptor FIFO                               ``u_desc_fifo``             +300.0 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +254.4 ps
+Stage 1 window                                ``u_hpc.u_window``          +26.8 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +331.6 ps
+Front                                         ``u_front``                 +772.0 ps
+Bypass merge                                  ``u_merge``                 +197.9 ps
+Low update, reduction and update              ``u_low``                   +453.9 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +561.1 ps
+Bit packer and marks                          ``u_pack``                  +436.7 ps
+Output hold and output FIFO                   ``u_hold``                  +210.5 ps
+Descriptor FIFO                               ``u_desc_fifo``             +265.0 ps
 Regular group FIFO                            ``u_reg_fifo``              +466.3 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +162.6 ps
-Worst, output ports included                                              +136.9 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +193.0 ps
+Worst, output ports included                                              +26.8 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 148,964 cells and
-21,136 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path lies in
-the stage 2 range loop, and the worst path outside ``alr_cabac_hpc`` runs from the count of the
-coded FIFO into the bypass buffer of the merge (+158.3 ps). Earlier runs missed on two paths,
-both fixed in the RTL:
+The timing target is met with no failing endpoint. The netlist has 148,560 cells and
+21,083 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
+from the entries of the regular input port, which a group offered to the empty FIFO passes
+straight to the front, through the context read into the stage 1 window. The front takes such a
+group past its rotation, which is always by 0 then, to keep this path short. The worst path
+outside ``alr_cabac_hpc`` runs from the count of the coded FIFO into its own count (+193.0 ps).
+Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
   packer's item and the hold's write decision to ``ce_in`` of the macros. The item register now
@@ -547,7 +549,7 @@ both fixed in the RTL:
   abort gate of the descriptor push into the credit check of the merge and its busy flag. The
   credit now counts the emit stage's registered descriptor valid.
 
-The hold slack before clock tree synthesis is -6.9 ps, from input ports with 20 ps of minimum
+The hold slack before clock tree synthesis is -3.8 ps, from input ports with 20 ps of minimum
 delay. Placement, routing and the fast corner have not been run on this unit.
 
 Throughput
@@ -563,28 +565,28 @@ QP takes the 16 frames of the throughput list (verification manual, Throughput f
 === ==================
 QP  Enable duty
 === ==================
-12  94.6% (95.6%)
-22  91.3% (93.9%)
-27  86.8% (90.9%)
-37  76.8% (84.6%)
-51  55.6% (70.1%)
+12  94.5% (95.5%)
+22  91.1% (93.8%)
+27  86.6% (90.6%)
+37  76.4% (84.1%)
+51  54.7% (69.1%)
 === ==================
 
-At QP 22 the coder takes 3.67 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.68 bins per cycle, so that target is met. The duty target at QP 37
 is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
-``uniform_37`` with 1,448.5 bins per macroblock at 4.36 bins per cycle and ``quadrants_37`` with
-552.4 at 3.87, and the coder is clocked for most of their window. The other seven are bound by
-the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.67 bins
+``uniform_37`` with 1,448.5 bins per macroblock at 4.37 bins per cycle and ``quadrants_37`` with
+552.4 at 3.89, and the coder is clocked for most of their window. The other seven are bound by
+the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.72 bins
 per cycle). A clocked cycle always takes a step (see Abort, idle and clock enable), and most
 take a transfer from ``alr_se``, so the clocked cycles of a frame bound by the pixel pipeline
 follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cycles in which
 the last segments of each macroblock pass stage 3 on their own.
 
 A macroblock of ``flat128_37`` that arrives alone, with 10 bins in three groups from
-``alr_se``, keeps the clock on for 12 to 14 cycles: three transfers, one cycle before the first
-stage 2 result, three or four results, the last segment one cycle after the last result, three
-cycles from the last segment to the verdict, and one to three cycles in which the hold passes
-the mark and any data item behind the verdict to alr_nal. The fourth result comes from the
+``alr_se``, keeps the clock on for 11 to 13 cycles: three transfers, three or four stage 2
+results, the last segment one cycle after the last result, three cycles from the last segment
+to the verdict, and one to three cycles in which the hold passes the mark and any data item
+behind the verdict to alr_nal. The fourth result comes from the
 hybrid path coverage, which codes four bins in one cycle only when one of them is an LPS, so
 ten bins that are all MPS take four groups.
 

@@ -217,8 +217,8 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
 ``alr_nal``     31,875   4,322        +153.2       ``i_ring_rdptr[21]`` to ``o_busy`` through the
                                                    read pointer compare of ``u_axi``
-``alr_cabac``   148,964  21,136       +136.9       ``unit_in`` of lane 0 of ``u_hpc.u_range``
-                                                   through the range loop back to itself
+``alr_cabac``   148,560  21,083       +26.8        ``i_reg_entries`` through the context read
+                                                   into the entries of ``u_hpc.u_window``
 =============== ======== ============ ============ ================================================
 
 The ``alr_cd``, ``alr_fd`` and ``alr_rec`` rows are the present RTL, with ``release_r`` out of the

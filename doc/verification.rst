@@ -1613,9 +1613,8 @@ that the data does not enter it.
    * - ``front``
      - ``fv_cabac_join_front`` feeds a slice of 1 to 12 bins of any mix, formed in the first
        cycle, in groups of any size. Every item between the feed and the merge (coded FIFO, result
-       register and queue of the stand-in, bins held by the front, regular FIFO from the front's
-       index on) is the entry of the slice at its place, and the bypass FIFO holds the next bypass
-       bins.
+       register and queue of the stand-in, regular FIFO from the front's index on) is the entry of
+       the slice at its place, and the bypass FIFO holds the next bypass bins.
    * - ``front_count``
      - ``fv_cabac_join_front`` with counts only. The harness counts the entries that have passed
        each edge between stages, and the difference of two neighboring counts equals what the

@@ -54,7 +54,6 @@ module alr_cabac
   logic                                         reg_head_valid;
   logic                                         reg_pop;
   logic        [            REG_LANE_CNT_W-1:0] reg_head_count;
-  reg_entry_t  [                 REG_LANES-1:0] reg_head_entries;
   logic                                         byp_head_valid;
   logic                                         byp_pop;
   logic        [            BYP_LANE_CNT_W-1:0] byp_head_count;
@@ -159,12 +158,11 @@ module alr_cabac
 
   // A group offered to an empty FIFO is loaded by the front in the same cycle. What the front
   // leaves of it is written, so the FIFO head is again the group in use.
-  assign reg_offer        = i_reg_valid && !blocked;
-  assign reg_through      = !reg_fifo_valid;
-  assign reg_fifo_push    = reg_offer && !(reg_through && reg_pop);
-  assign reg_head_valid   = reg_fifo_valid || reg_offer;
-  assign reg_head_count   = reg_through ? i_reg_count : reg_fifo_head_count;
-  assign reg_head_entries = reg_through ? i_reg_entries : reg_fifo_head_entries;
+  assign reg_offer      = i_reg_valid && !blocked;
+  assign reg_through    = !reg_fifo_valid;
+  assign reg_fifo_push  = reg_offer && !(reg_through && reg_pop);
+  assign reg_head_valid = reg_fifo_valid || reg_offer;
+  assign reg_head_count = reg_through ? i_reg_count : reg_fifo_head_count;
 
   alr_fifo #(
       .WIDTH(BYP_GROUP_W),
@@ -195,7 +193,9 @@ module alr_cabac
       .i_reg_valid     (reg_head_valid),
       .o_reg_pop       (reg_pop),
       .i_reg_count     (reg_head_count),
-      .i_reg_entries   (reg_head_entries),
+      .i_reg_entries   (reg_fifo_head_entries),
+      .i_reg_through   (reg_through),
+      .i_reg_offered   (i_reg_entries),
       .o_token_pcm     (token_pcm),
       .o_token_pcm_last(token_pcm_last),
       .o_bin_valid     (bin_valid),
@@ -461,7 +461,7 @@ module alr_cabac
       .o_busy      (hold_busy)
   );
 
-  assign o_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && !bin_valid && hpc_idle
+  assign o_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && hpc_idle
       && (coded_count == '0) && merge_idle && (low_in_flight == '0) && !desc_push && !desc_valid
       && !pack_busy && !item_valid_r && hold_idle && !o_bits_valid && !restore && !recover_r;
 

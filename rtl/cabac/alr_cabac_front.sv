@@ -11,6 +11,8 @@ module alr_cabac_front
     output logic                            o_reg_pop,
     input  logic       [REG_LANE_CNT_W-1:0] i_reg_count,
     input  reg_entry_t [     REG_LANES-1:0] i_reg_entries,
+    input  logic                            i_reg_through,
+    input  reg_entry_t [     REG_LANES-1:0] i_reg_offered,
 
     output logic                          o_bin_valid,
     input  logic                          i_bin_ready,
@@ -32,10 +34,6 @@ module alr_cabac_front
 
   logic       [       INDEX_W-1:0] index_r;
   logic       [       INDEX_W-1:0] index_nxt;
-  logic                            bin_valid_r;
-  logic       [REG_LANE_CNT_W-1:0] bin_count_r;
-  hpc_bin_t   [         GROUP-1:0] bins_r;
-  logic                            waited_r;
 
   reg_entry_t [     REG_LANES-1:0] lanes;
   logic       [     REG_LANES-1:0] lane_bin;
@@ -44,13 +42,14 @@ module alr_cabac_front
   logic                            head_token;
   logic                            load;
   logic                            take_token;
-  hpc_bin_t   [         GROUP-1:0] bins_nxt;
 
-  // entries from the current index on
+  // Entries from the current index on. A group offered straight from the input is at index 0,
+  // so it skips the rotation, which keeps the context read from the input port short.
   always_comb begin
     remaining = i_reg_count - REG_LANE_CNT_W'(index_r);
     for (int lane = 0; lane < REG_LANES; lane++) begin
-      lanes[lane] = i_reg_entries[(32'(index_r)+lane)%REG_LANES];
+      lanes[lane] = i_reg_through ? i_reg_offered[lane]
+                                  : i_reg_entries[(32'(index_r)+lane)%REG_LANES];
       lane_bin[lane] = (lane < 32'(remaining)) && (lanes[lane].kind inside {REG_BIN, REG_TERMINATE});
     end
   end
@@ -67,21 +66,26 @@ module alr_cabac_front
     end
   end
 
+  // The context of a terminate bin is passed on as it comes, because every context match in
+  // stage 1 also compares the kind.
   always_comb begin
     for (int lane = 0; lane < GROUP; lane++) begin
-      bins_nxt[lane].coding.kind = (lanes[lane].kind == REG_TERMINATE) ? KIND_TERMINATE
-                                                                       : KIND_REGULAR;
-      bins_nxt[lane].coding.ctx = (lanes[lane].kind == REG_TERMINATE) ? '0 : lanes[lane].ctx;
-      bins_nxt[lane].bin = lanes[lane].bin;
-      bins_nxt[lane].tag.bypass_count = lanes[lane].bypass_count;
-      bins_nxt[lane].tag.mb_end = lanes[lane].mb_end;
+      o_bins[lane].coding.kind = (lanes[lane].kind == REG_TERMINATE) ? KIND_TERMINATE
+                                                                     : KIND_REGULAR;
+      o_bins[lane].coding.ctx = lanes[lane].ctx;
+      o_bins[lane].bin = lanes[lane].bin;
+      o_bins[lane].tag.bypass_count = lanes[lane].bypass_count;
+      o_bins[lane].tag.mb_end = lanes[lane].mb_end;
     end
   end
 
-  // a token leaves only once the bins before it have gone into the range coder
-  assign head_token = i_reg_valid && !lane_bin[0];
-  assign load       = i_reg_valid && lane_bin[0] && (!bin_valid_r || i_bin_ready);
-  assign take_token = head_token && !bin_valid_r && i_token_ready;
+  // The bins go to the range coder's window in the cycle they reach the head, without a
+  // register, so that the window reads their contexts at once. A token leaves only once the
+  // bins before it have gone into the range coder.
+  assign head_token  = i_reg_valid && !lane_bin[0];
+  assign o_bin_valid = i_reg_valid && lane_bin[0];
+  assign load        = o_bin_valid && i_bin_ready;
+  assign take_token  = head_token && i_token_ready;
 
   always_comb begin
     index_nxt = index_r;
@@ -97,31 +101,15 @@ module alr_cabac_front
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      index_r     <= '0;
-      bin_valid_r <= 1'b0;
+      index_r <= '0;
     end else begin
       index_r <= index_nxt;
-      if (load) begin
-        bin_valid_r <= 1'b1;
-      end else if (i_bin_ready) begin
-        bin_valid_r <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      bin_count_r <= run;
-      bins_r      <= bins_nxt;
-      waited_r    <= lanes[run-1'b1].mb_end && lanes[run-1'b1].waited;
-    end
-  end
-
-  assign o_bin_valid      = bin_valid_r;
-  assign o_bin_count      = bin_count_r;
-  assign o_bins           = bins_r;
-  assign o_bins_waited    = waited_r;
-  assign o_token_valid    = head_token && !bin_valid_r;
+  assign o_bin_count      = run;
+  assign o_bins_waited    = lanes[run-1'b1].mb_end && lanes[run-1'b1].waited;
+  assign o_token_valid    = head_token;
   assign o_token_slice    = lanes[0].slice;
   assign o_token_pcm      = lanes[0].pcm;
   assign o_token_pcm_last = lanes[0].bin;
@@ -133,7 +121,7 @@ module alr_cabac_front
       default:         o_token_kind = SEG_END;
     endcase
   end
-  assign o_busy = load || take_token || (bin_valid_r && i_bin_ready);
+  assign o_busy = load || take_token;
 
 `ifndef SYNTHESIS
   a_reg_count :
@@ -146,14 +134,10 @@ module alr_cabac_front
     i_reg_valid |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
   else $error("group index %0d beyond its count", index_r);
 
-  a_bins_held :
+  a_through_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_bin_valid && !i_bin_ready |=> o_bin_valid && $stable(
-      o_bin_count
-  ) && $stable(
-      o_bins
-  ))
-  else $error("bins changed while stalled");
+    i_reg_valid && i_reg_through |-> index_r == '0)
+  else $error("offered group loaded at index %0d", index_r);
 `endif
 
 endmodule

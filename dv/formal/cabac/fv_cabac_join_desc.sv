@@ -389,7 +389,7 @@ module fv_cabac_join_desc
 
       // the first half has nothing to do
       assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
-          && (u_core.coded_count == '0) && !u_core.u_front.bin_valid_r
+          && (u_core.coded_count == '0)
           && (u_core.u_hpc.fill_r == '0) && !u_core.u_hpc.out_valid_r && !u_core.u_hpc.init_r);
     end
   end

@@ -242,8 +242,8 @@ module fv_cabac_join_front
 `ifndef JOIN_PROGRESS
   // Invariants for the induction. Every regular entry between the feed and the merge is the
   // entry of the slice at its place, oldest first: the coded FIFO, the result register and the
-  // queue of the stage 1 and 2 stand-in, the bins held by the front, and the groups of the
-  // regular FIFO from the front's index on. The bypass FIFO holds the next bypass bins.
+  // queue of the stage 1 and 2 stand-in, and the groups of the regular FIFO from the front's
+  // index on. The bypass FIFO holds the next bypass bins.
   logic [7:0] place;
   logic [7:0] taken_place;
   logic [7:0] byp_place;
@@ -329,25 +329,6 @@ module fv_cabac_join_front
     if (rst_n)
       assert (!u_core.u_hpc.init_r || ((place == 8'd1) && (u_core.u_hpc.fill_r == '0)
                                                 && !u_core.u_hpc.out_valid_r));
-
-    // bins held by the front
-    if (u_core.u_front.bin_valid_r) begin
-      if (rst_n)
-        assert ((u_core.u_front.bin_count_r != '0)
-                         && (32'(u_core.u_front.bin_count_r) <= REG_LANES));
-      for (int lane = 0; lane < REG_LANES; lane++) begin
-        if (lane < 32'(u_core.u_front.bin_count_r)) begin
-          if (rst_n)
-            assert (same_bin(
-                entries[4'(place+8'(lane))],
-                u_core.u_front.bins_r[lane].coding.kind,
-                u_core.u_front.bins_r[lane].bin,
-                u_core.u_front.bins_r[lane].tag
-            ));
-        end
-      end
-      place = place + 8'(u_core.u_front.bin_count_r);
-    end
 
     // groups of the regular FIFO, the head one from the front's index on
     for (int slot = 0; slot < 2; slot++) begin
@@ -565,9 +546,7 @@ module fv_cabac_join_front
                   && (resulted_r <= queued_r) && (8'(entry_r) <= resulted_r)
                   && (8'(bypass_r) <= byp_fed_r));
       `rank_count(fed_r - loaded_r == reg_content);
-      `rank_count(
-          loaded_r - accepted_r == (u_core.u_front.bin_valid_r ?
-                                             8'(u_core.u_front.bin_count_r) : '0));
+      `rank_count(loaded_r == accepted_r);
       `rank_count(accepted_r - queued_r == 8'(u_core.u_hpc.fill_r));
       `rank_count(
           queued_r - resulted_r == (u_core.u_hpc.out_valid_r ? 8'(u_core.u_hpc.out_count_r) : '0));
@@ -576,9 +555,6 @@ module fv_cabac_join_front
       `rank_count(
           !u_core.u_hpc.out_valid_r || ((u_core.u_hpc.out_count_r != '0)
           && (32'(u_core.u_hpc.out_count_r) <= REG_LANES)));
-      `rank_count(
-          !u_core.u_front.bin_valid_r || ((u_core.u_front.bin_count_r != '0)
-          && (32'(u_core.u_front.bin_count_r) <= REG_LANES)));
       `rank_count(32'(u_core.u_hpc.fill_r) <= 8);
       `rank_count(8'(u_feed.sent_r) <= 8'(entry_total));
       `rank_count(8'(u_feed.byp_sent_r) <= 8'(bypass_total));

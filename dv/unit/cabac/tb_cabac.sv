@@ -904,6 +904,13 @@ module tb_cabac;
         run_index = 0;
         continue;
       end
+
+      // a group sent in this cycle can go into stage 1 in the same cycle
+      if (reg_valid && reg_ready) begin
+        run_groups.push_back(reg_entries);
+        run_group_counts.push_back(int'(reg_count));
+      end
+
       if (u_dut.bin_valid && u_dut.bin_ready) begin
         // slice tokens leave on their own
         while (run_groups.size() != 0) begin
@@ -945,10 +952,6 @@ module tb_cabac;
           run_bins_checked += expected;
           runs_checked++;
         end
-      end
-      if (reg_valid && reg_ready) begin
-        run_groups.push_back(reg_entries);
-        run_group_counts.push_back(int'(reg_count));
       end
     end
   endtask
