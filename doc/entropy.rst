@@ -236,6 +236,13 @@ The chunk holds the ``S`` new bits of the stream, oldest first, and one bit abov
 the carry into the bits written earlier. ``S`` is at most 35 (three LPS bins of 6 shifts, a
 terminate bin of 7 with its flush of 2, and 8 bypass bins), so ``T`` has 46 bits.
 
+A segment without an LPS and without a bypass bin of value 1 has ``T = 0``, so its chunk is
+the top ``S`` bits of low. Such a segment with ``S`` of at most 15 is passed to the emit stage
+from the reduce stage, one cycle early. The chunk in front of it, if any, goes in the same
+cycle, and the emit stage takes the two as one chunk of both shifts, which must not exceed 35.
+The chunk in front must belong to the same macroblock and must not end the slice. The last
+segment of a macroblock with only MPS bins therefore reaches the verdict one cycle sooner.
+
 Outstanding bits
 ~~~~~~~~~~~~~~~~
 
@@ -563,14 +570,14 @@ QP takes the 16 frames of the throughput list (verification manual, Throughput f
 === ==================
 QP  Enable duty
 === ==================
-12  94.6% (95.6%)
-22  91.3% (93.9%)
-27  86.8% (90.9%)
-37  76.8% (84.6%)
-51  55.6% (70.1%)
+12  94.6% (95.5%)
+22  91.2% (93.8%)
+27  86.7% (90.8%)
+37  76.5% (84.2%)
+51  54.9% (69.2%)
 === ==================
 
-At QP 22 the coder takes 3.67 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.68 bins per cycle, so that target is met. The duty target at QP 37
 is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
 ``uniform_37`` with 1,448.5 bins per macroblock at 4.36 bins per cycle and ``quadrants_37`` with
 552.4 at 3.87, and the coder is clocked for most of their window. The other seven are bound by
@@ -581,10 +588,11 @@ follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cyc
 the last segments of each macroblock pass stage 3 on their own.
 
 A macroblock of ``flat128_37`` that arrives alone, with 10 bins in three groups from
-``alr_se``, keeps the clock on for 12 to 14 cycles: three transfers, one cycle before the first
-stage 2 result, three or four results, the last segment one cycle after the last result, three
+``alr_se``, keeps the clock on for 11 to 13 cycles: three transfers, one cycle before the first
+stage 2 result, three or four results, the last segment one cycle after the last result, two
 cycles from the last segment to the verdict, and one to three cycles in which the hold passes
-the mark and any data item behind the verdict to alr_nal. The fourth result comes from the
+the mark and any data item behind the verdict to alr_nal. The last segment takes three cycles
+to the verdict when it holds an LPS or a bypass bin of value 1. The fourth result comes from the
 hybrid path coverage, which codes four bins in one cycle only when one of them is an LPS, so
 ten bins that are all MPS take four groups.
 
@@ -735,8 +743,10 @@ Job                                     Property, engine and depth              
                                         reduce stage is the tree of
                                         ``cabac_low_tree``, and low, the bit above it
                                         and the chunk equal low shifted by the segment
-                                        plus the carry-save pair. Induction of depth
-                                        1, smtbmc bitwuzla
+                                        plus the carry-save pair. A segment passed on
+                                        early has no addend and its chunk follows the
+                                        chunk in front of it. Induction of depth 1,
+                                        smtbmc bitwuzla
 ``cabac/cabac_low_tree``                The carry-save tree of seven three-to-two       proved,
                                         levels with any nine 46-bit terms, its pair     23 s
                                         added and any tenth word added to that, equals

@@ -24,6 +24,10 @@ module alr_cabac_low
 
   localparam int unsigned TERMS = SEG_SLOTS + SEG_RUNS;
 
+  // a segment with no addend shifts low by at most this to join the chunk before it
+  localparam int unsigned JOIN_SHIFT_MAX = 15;
+  localparam int unsigned JOIN_SHIFT_W = $clog2(JOIN_SHIFT_MAX + 1);
+
   typedef logic [WIDE_W-1:0] wide_t;
 
   // terms of the incoming segment
@@ -37,6 +41,15 @@ module alr_cabac_low
   wide_t     [  TERMS-1:0] term;
   wide_t                   sum_nxt;
   wide_t                   carry_nxt;
+
+  // segment without addends, joined to the chunk in front of it
+  logic                    join_r;
+  seg_info_t               join_info_r;
+  logic                    join_ok;
+  seg_info_t               join_info_nxt;
+  logic                    join_now;
+  logic                    ahead;
+  wide_t                   join_wide;
 
   // low update and chunk
   logic                    chunk_valid_r;
@@ -137,11 +150,48 @@ module alr_cabac_low
           shift: terms_nxt.shift,
           mb_end: terms_nxt.mb_end,
           stop: terms_nxt.stop,
-          bin_total: terms_nxt.bin_total,
+          bin_total: CHUNK_BINS_W'(terms_nxt.bin_total),
           slice: terms_nxt.slice
       };
+      join_info_r <= join_info_nxt;
     end
   end
+
+  // A segment of MPS bins and bypass bins of value 0 adds nothing to low, so its chunk is the top
+  // of low shifted. It goes to the emit stage from the reduce stage, together with the chunk in
+  // front of it, so that the last segment of such a macroblock skips the chunk stage.
+  assign ahead = reduce_valid_r && !join_now;
+
+  always_comb begin
+    join_ok = (i_seg.kind == SEG_BINS) && ((i_seg.slot_valid & i_seg.lps) == '0)
+        && (i_seg.run_bins == '0) && (32'(terms_nxt.shift) <= JOIN_SHIFT_MAX);
+    join_info_nxt = '{
+        kind: SEG_BINS,
+        shift: terms_nxt.shift,
+        mb_end: i_seg.mb_end,
+        stop: 1'b0,
+        bin_total: CHUNK_BINS_W'(i_seg.bin_total),
+        slice: i_seg.slice
+    };
+    if (ahead) begin
+      join_ok &= (reduce_info_r.kind == SEG_BINS) && !reduce_info_r.stop && !reduce_info_r.mb_end
+          && (32'(reduce_info_r.shift) + 32'(terms_nxt.shift) <= SHIFT_MAX);
+      join_info_nxt.shift     = reduce_info_r.shift + terms_nxt.shift;
+      join_info_nxt.bin_total = reduce_info_r.bin_total + CHUNK_BINS_W'(i_seg.bin_total);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || drop) begin
+      join_r <= 1'b0;
+    end else if (i_seg_valid) begin
+      join_r <= join_ok;
+    end
+  end
+
+  assign join_now = reduce_valid_r && join_r;
+  assign join_wide = wide_t'({chunk_valid_r ? chunk_r : '0, low_r})
+      << JOIN_SHIFT_W'(reduce_info_r.shift);
 
   // Low update and chunk as one add. Its bits 9 to 0 are the only loop of the stage, and the
   // bits above them leave low, with the carry into the bits before them on top.
@@ -167,7 +217,7 @@ module alr_cabac_low
       low_r         <= i_restore_low;
       chunk_valid_r <= 1'b0;
     end else begin
-      chunk_valid_r <= reduce_valid_r;
+      chunk_valid_r <= ahead;
       if (reduce_valid_r) begin
         low_r <= restart ? '0 : low_wide[LOW_W-1:0];
       end
@@ -181,10 +231,10 @@ module alr_cabac_low
     end
   end
 
-  assign o_chunk_valid = chunk_valid_r;
-  assign o_chunk       = chunk_r;
-  assign o_info        = chunk_info_r;
-  assign o_low         = low_r;
+  assign o_chunk_valid = chunk_valid_r || join_now;
+  assign o_chunk       = join_now ? join_wide[WIDE_W-1:LOW_W] : chunk_r;
+  assign o_info        = join_now ? join_info_r : chunk_info_r;
+  assign o_low         = join_now ? join_wide[LOW_W-1:0] : low_r;
   assign o_pcm         = pcm_r[1];
   assign o_in_flight   = 3'(reduce_valid_r) + 3'(chunk_valid_r);
 
@@ -342,7 +392,7 @@ module alr_cabac_low
         shift: position[SEG_RUNS],
         mb_end: i_seg.mb_end,
         stop: i_seg.stop,
-        bin_total: i_seg.bin_total,
+        bin_total: CHUNK_BINS_W'(i_seg.bin_total),
         slice: i_seg.slice
     };
   end
@@ -415,6 +465,33 @@ module alr_cabac_low
         || ((chunk_info_r.kind == SEG_PCM) && pcm_r[1].last)) ? '0
         : shadow_chunk_r[LOW_W-1:0])))
   else $error("low %0h differs from the bin-serial update %0h", low_r, shadow_chunk_r[LOW_W-1:0]);
+
+  // A joined segment adds nothing, and its chunk follows the chunk in front of it.
+  wide_t join_serial;
+
+  assign join_serial = ((chunk_valid_r ? wide_t'(shadow_chunk_r[WIDE_W-1:LOW_W]) : '0)
+      << (32'(reduce_info_r.shift) + LOW_W)) + serial_total;
+
+  a_join_terms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
+    join_now |-> (sum_r == '0) && (carry_r == '0) && (reduce_info_r.kind == SEG_BINS))
+  else $error("segment with addends joined to the chunk in front of it");
+
+  a_join_serial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
+    join_now |-> (o_chunk == join_serial[WIDE_W-1:LOW_W]) && (o_low == join_serial[LOW_W-1:0])
+        && (o_low == low_wide[LOW_W-1:0]) && (32'(o_info.shift) <= SHIFT_MAX)
+        && (o_info.shift == (chunk_valid_r ? chunk_info_r.shift : '0) + reduce_info_r.shift)
+        && (o_info.mb_end == reduce_info_r.mb_end) && !o_info.stop
+        && (o_info.bin_total == (chunk_valid_r ? chunk_info_r.bin_total : '0)
+                                + reduce_info_r.bin_total))
+  else $error("joined chunk %0h differs from the bin-serial update", o_chunk);
+
+  a_join_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
+    join_now && chunk_valid_r |-> (chunk_info_r.kind == SEG_BINS) && !chunk_info_r.stop
+        && !chunk_info_r.mb_end)
+  else $error("segment joined to a chunk that ends a macroblock or a slice");
 
   a_chunk_serial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)

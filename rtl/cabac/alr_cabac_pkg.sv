@@ -18,6 +18,9 @@ package alr_cabac_pkg;
   localparam int unsigned BYP_BUFFER_W = $clog2(BYP_BUFFER + 1);
   localparam int unsigned SEG_BINS_W = $clog2(SEG_SLOTS + SEG_BYPASS + 1);
 
+  // bins of a chunk, which can hold two segments
+  localparam int unsigned CHUNK_BINS_W = $clog2(2 * (SEG_SLOTS + SEG_BYPASS) + 1);
+
   // a terminate bin of value 1 takes 7 shifts and the flush 2 more
   localparam int unsigned FLUSH_SHIFT = 2;
   localparam int unsigned SLOT_SHIFT_W = 4;
@@ -83,12 +86,12 @@ package alr_cabac_pkg;
 
   // everything of a segment that travels beside the low update
   typedef struct packed {
-    seg_kind_e             kind;
-    logic [SHIFT_W-1:0]    shift;
-    logic                  mb_end;
-    logic                  stop;
-    logic [SEG_BINS_W-1:0] bin_total;
-    slice_info_t           slice;
+    seg_kind_e               kind;
+    logic [SHIFT_W-1:0]      shift;
+    logic                    mb_end;
+    logic                    stop;
+    logic [CHUNK_BINS_W-1:0] bin_total;
+    slice_info_t             slice;
   } seg_info_t;
 
   // sample byte of an I_PCM segment, beside the low update

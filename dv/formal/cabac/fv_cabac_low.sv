@@ -1,7 +1,8 @@
 // The low update against its addends, stage by stage. The terms formed from the incoming segment
 // must be its addends, run values and positions, the reduce stage must be the tree that
 // fv_cabac_low_tree proves, and every later stage must hold low shifted by the segment plus the
-// carry-save pair.
+// carry-save pair. A segment without addends that is passed on from the reduce stage must have
+// the chunk of the segment in front of it followed by its own.
 module fv_cabac_low
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;
@@ -18,7 +19,10 @@ module fv_cabac_low
   logic                    chunk_valid;
   logic      [CHUNK_W-1:0] chunk;
   seg_info_t               info;
+  logic      [  LOW_W-1:0] low;
   logic      [        2:0] in_flight;
+  wide_t                   ref_join;
+  logic                    join_match;
 
   // the segment beside each stage
   segment_t                reduce_seg_r;
@@ -51,7 +55,7 @@ module fv_cabac_low
       .o_chunk      (chunk),
       .o_info       (info),
       .o_pcm        (),
-      .o_low        (),
+      .o_low        (low),
       .o_in_flight  (in_flight)
   );
 
@@ -112,9 +116,33 @@ module fv_cabac_low
     reduce_match = !u_low.reduce_valid_r || info_match(u_low.reduce_info_r, reduce_seg_r);
 
     chunk_match  = 1'b1;
-    if (chunk_valid) begin
+    if (chunk_valid && !u_low.join_now) begin
       chunk_match &= info_match(info, chunk_seg_r);
       chunk_match &= chunk == ref_chunk_r[WIDE_W-1:LOW_W];
+      chunk_match &= low == ref_low_r;
+    end
+  end
+
+  // a joined segment has no LPS and no bypass bin of value 1, and follows a chunk inside its
+  // macroblock
+  always_comb begin
+    logic [SHIFT_W-1:0] ahead_shift;
+    ahead_shift = u_low.chunk_valid_r ? total_shift(chunk_seg_r) : '0;
+    ref_join = ((u_low.chunk_valid_r ? wide_t'(ref_chunk_r[WIDE_W-1:LOW_W]) : '0)
+        << (32'(total_shift(reduce_seg_r)) + LOW_W)) + ref_wide;
+    join_match = 1'b1;
+    if (u_low.join_now) begin
+      join_match &= chunk_valid && u_low.reduce_valid_r;
+      join_match &= (reduce_seg_r.kind == SEG_BINS)
+          && ((reduce_seg_r.slot_valid & reduce_seg_r.lps) == '0) && (reduce_seg_r.run_bins == '0);
+      join_match &= !u_low.chunk_valid_r || ((chunk_seg_r.kind == SEG_BINS) && !chunk_seg_r.stop
+          && !chunk_seg_r.mb_end);
+      join_match &= 32'(ahead_shift) + 32'(total_shift(reduce_seg_r)) <= SHIFT_MAX;
+      join_match &= (info.kind == SEG_BINS) && !info.stop && (info.mb_end == reduce_seg_r.mb_end);
+      join_match &= info.shift == ahead_shift + total_shift(reduce_seg_r);
+      join_match &= chunk == ref_join[WIDE_W-1:LOW_W];
+      join_match &= low == ref_join[LOW_W-1:0];
+      join_match &= low == ref_wide[LOW_W-1:0];
     end
   end
 
@@ -139,6 +167,7 @@ module fv_cabac_low
       assert (reduce_match);
       assert (u_low.low_r == ref_low_r);
       assert (chunk_match);
+      assert (join_match);
     end
   end
 `endif

@@ -124,12 +124,12 @@ failure.
 | Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 106 (missed) | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.67 | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.68 | `make test` (`top.perf`) |
 | End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 182.6 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 142 bins per macroblock (68.5 cycles at 2.08 bins per cycle, the lowest rate of a frame bound by entropy coding, `rgbtestsrc_37`) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.7% / 29.8% / 33.6% / 76.8% (`alr_cabac` missed) | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.7% / 29.8% / 33.7% / 76.5% (`alr_cabac` missed) | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.6 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -209,10 +209,10 @@ its reason.
   argued from the per-block bounds and not proved. The per-block bounds are checked to depth 52
   in `make formal`. Their induction step of depth 44 passed outside it, and the job with its own
   base case (`open/fd_sched_bound_induct.sby`) was not run to the end.
-- The enable duty of `alr_cabac` at QP 37 is 76.8% (target 70%), after two attempts, and above
+- The enable duty of `alr_cabac` at QP 37 is 76.5% (target 70%), after two attempts, and above
   the 76.0% it had while the last segments of a macroblock waited in stage 3 for the bins of the
   next one. Stage 3 now runs in every cycle in which it holds work, so a macroblock that arrives
-  alone keeps the clock on from its first transfer until its mark leaves (12 to 14 cycles on
+  alone keeps the clock on from its first transfer until its mark leaves (11 to 13 cycles on
   `flat128_37`, see `doc/entropy.rst`, Throughput). Nine of the 16 frames at QP 37 are bound by
   entropy coding, and almost every clocked cycle of the coder takes a transfer from `alr_se` or
   moves work through the stages, so gating idle cycles cannot reach 70%. Batching the transfers
