@@ -330,11 +330,11 @@ Stage 2 result FIFO    2       156          Registered ready towards stage 2
 Bypass buffer          16      1            A group can be added while 8 bins are taken
 Descriptor FIFO        16      171          Seven segments in flight plus room to keep issuing
 Item register          1       128          Packer item in front of the hold, see below
-Output hold RAM        2048    18           Data of the macroblock without a verdict and
+Output hold RAM        2048    18           Data without a verdict past the output FIFO and
                                             every item behind it, one item a word, two banks
 Side FIFO              4       128          Marks and slice items behind held data
-Output FIFO            4       128          Registered ready towards ``alr_nal`` and one RAM
-                                            read in flight
+Output FIFO            4       128          Data of an isolated macroblock without a verdict,
+                                            and one RAM read in flight
 ====================== ======= ============ ===================================================
 
 =========================== ====== =========================================================
@@ -414,13 +414,22 @@ hold takes its item. The hold's own ready is formed from registers only, so the 
 one item per cycle, and no path runs from the descriptor FIFO through the packer into the
 enables of the hold RAM. The hold counts the commit verdicts that are ahead of the marks it has
 taken. An ``OUT_DATA`` item taken while no commit verdict is ahead belongs to a macroblock that
-can still be aborted and is written into the hold RAM, unless its commit verdict comes in the
-same cycle, and so is every item behind it until the RAM is empty again. An item that goes
-straight on, or a word read from the RAM, while the output FIFO is empty is offered to
-``alr_nal`` in the same cycle and enters the FIFO only if it is not taken. Data that goes straight on in the cycle of its commit
-verdict enters the FIFO, because the verdict comes late from the limit compare. A mark
-or slice item in the RAM is a flag word, and the item itself waits in a side FIFO of 4 entries.
-The hold keeps a commit address. Everything written while the packer's macroblock is committed
+can still be aborted, unless its commit verdict comes in the same cycle.
+
+The output FIFO is built from registers and keeps a commit pointer of its own. While the RAM is
+empty, every item enters the FIFO, and data that can still be aborted waits there behind the
+commit pointer. A commit verdict moves the pointer, so the data of an isolated macroblock is
+offered to ``alr_nal`` in the cycle after its verdict, with no RAM read in between. An item is
+written into the hold RAM instead while the RAM holds anything, or while the FIFO is full and
+holds data that can still be aborted, because the rest of that macroblock must be taken before
+its verdict can come. A word read from the RAM is committed and enters the FIFO. An item taken
+into the FIFO, or a word read from the RAM, while the FIFO is empty is offered to ``alr_nal`` in
+the same cycle and is kept only if it is not taken. Data taken in the cycle of its commit verdict
+enters the FIFO committed but is not offered in that cycle, because the verdict comes late from
+the limit compare. A mark or slice item in the RAM is a flag word, and the item itself waits in
+a side FIFO of 4 entries.
+
+The RAM keeps a commit address. Everything written while the packer's macroblock is committed
 lies in front of it, and a commit verdict or a slice item moves it to the write address. Every
 entry in front of the commit address is read out at one entry a cycle while the packer goes on
 writing, so the packer never waits for held data. The RAM is two banks of ``alr_ram_sp``
@@ -428,7 +437,8 @@ writing, so the packer never waits for held data. The RAM is two banks of ``alr_
 entry address, so a read and a write meet on one bank only when their parities agree, and the
 write then waits one cycle. The write, commit and read addresses carry one bit above the RAM
 address, so a RAM whose 2,048 words are all in use is told from an empty one, whether its words
-are committed or not. An abort moves the write address back to the commit address. A mark
+are committed or not. An abort moves the write address back to the commit address, and the
+write pointer of the output FIFO back to its commit pointer. A mark
 is made no earlier than the cycle in which its macroblock is committed, and slice items lie between macroblocks,
 so neither ever belongs to an aborted macroblock. The 2,048 words hold at least 2,048 bytes.
 A macroblock without a verdict leaves at most ``MB_FINAL_LIMIT`` bits in the hold
@@ -583,10 +593,10 @@ the last segments of each macroblock pass stage 3 on their own.
 A macroblock of ``flat128_37`` that arrives alone, with 10 bins in three groups from
 ``alr_se``, keeps the clock on for 12 to 14 cycles: three transfers, one cycle before the first
 stage 2 result, three or four results, the last segment one cycle after the last result, three
-cycles from the last segment to the verdict, and one to three cycles in which the hold passes
-the mark and any data item behind the verdict to alr_nal. The fourth result comes from the
-hybrid path coverage, which codes four bins in one cycle only when one of them is an LPS, so
-ten bins that are all MPS take four groups.
+cycles from the last segment to the verdict, and one or two cycles in which the hold passes the
+mark, and the data item that waited for the verdict in front of it, to alr_nal. The fourth
+result comes from the hybrid path coverage, which codes four bins in one cycle only when one of
+them is an LPS, so ten bins that are all MPS take four groups.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes

@@ -1056,8 +1056,8 @@ has no verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hol
 the entries into two states of its pointers: all 2,048 words in use and committed
 (``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and all
 in use with some not committed. The variant fails when either count is 0. In the last run
-(``cabac.hold_full``) the output was held for 3,648 cycles in slice 1 and the hold ended with
-2,048 committed words, and for 3,177 cycles in slice 4, where it ended with 1,789 of its 2,048
+(``cabac.hold_full``) the output was held for 3,606 cycles in slice 1 and the hold ended with
+2,048 committed words, and for 3,115 cycles in slice 4, where it ended with 1,791 of its 2,048
 words committed. On a copy of the tree with the hold of the earlier pointers, one bit narrower,
 the variant stopped at the watchdog (3,000,000 cycles) with one of its five complete slices out.
 

@@ -31,6 +31,11 @@ module fv_cabac_join_hold
   localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_WORDS);
   localparam int unsigned POINTER_W = HOLD_ADDR_W + 1;
 
+  // entries of the output FIFO in front of its commit pointer
+  logic [2:0] fifo_committed;
+
+  assign fifo_committed = 3'(u_core.u_hold.fifo_commit_r - u_core.u_hold.fifo_read_r);
+
   // stages of the low update stand-in
   localparam int unsigned LOW_STAGES = 2;
 
@@ -174,6 +179,8 @@ module fv_cabac_join_hold
   // Invariants for the induction. Every item between the packer and the output is the packer's
   // item of its place, oldest first: the output FIFO, the word read from the hold RAM, the words
   // in the RAM and the item register. The side FIFO holds the items of the flag words in order.
+  // Entries of the output FIFO behind its commit pointer are data, and only while no commit
+  // verdict is ahead and the RAM holds no committed word.
   localparam int unsigned WORD_W = 2 + OUT_BYTES * 8;
 
   logic [INDEX_W-1:0] place;
@@ -194,11 +201,12 @@ module fv_cabac_join_hold
     side  = '0;
 
     for (int slot = 0; slot < 4; slot++) begin
-      if (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) begin
-        entry = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
+      if (slot < 32'(u_core.u_hold.fifo_count)) begin
+        entry = u_core.u_hold.fifo_r[2'(u_core.u_hold.fifo_read_r+3'(slot))];
         if (rst_n)
           `HOLD_FACT((place != made_r) && same(
                      entry, place, kind_r[place], count_r[place], bins_r[place]));
+        if (rst_n && (slot >= 32'(fifo_committed))) `HOLD_FACT(kind_r[place] == OUT_DATA);
         place = place + 1'b1;
       end
     end
@@ -263,18 +271,20 @@ module fv_cabac_join_hold
       `HOLD_FACT(
           u_core.u_hold.write_addr_r
           == POINTER_W'(u_core.u_hold.read_addr_r + POINTER_W'(u_core.u_hold.held_r)));
-      `HOLD_FACT(32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) <= 4);
+      `HOLD_FACT(32'(u_core.u_hold.fifo_count) + 32'(u_core.u_hold.read_pending_r) <= 4);
       `HOLD_FACT(
           !u_core.u_hold.read_pending_r || (u_core.u_hold.read_bank_r
           == 1'(u_core.u_hold.read_addr_r - 1'b1)));
-      `HOLD_FACT(
-          32'(u_core.u_hold.u_out_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_out_fifo.rd_ptr_r)
-          + 32'(u_core.u_hold.u_out_fifo.count_r)) % 4);
+      `HOLD_FACT(32'(fifo_committed) <= 32'(u_core.u_hold.fifo_count));
+      if (u_core.u_hold.fifo_open) begin
+        `HOLD_FACT(
+            (u_core.u_hold.ahead_r == '0) && !u_core.u_hold.read_pending_r
+            && (u_core.u_hold.commit_addr_r == u_core.u_hold.read_addr_r));
+      end
       `HOLD_FACT(
           32'(u_core.u_hold.u_side_fifo.wr_ptr_r) == (32'(u_core.u_hold.u_side_fifo.rd_ptr_r)
           + 32'(u_core.u_hold.u_side_fifo.count_r)) % 4);
-      `HOLD_FACT(
-          32'(u_core.u_hold.u_out_fifo.count_r) <= 4 && 32'(u_core.u_hold.u_side_fifo.count_r) <= 4);
+      `HOLD_FACT(32'(u_core.u_hold.fifo_count) <= 4 && 32'(u_core.u_hold.u_side_fifo.count_r) <= 4);
     end
   end
 `endif
@@ -284,10 +294,11 @@ module fv_cabac_join_hold
   // before the merge issues it, 19 in the merge's segment, 18 and 17 in the two low stages,
   // 13 in the emit stage, 12 in the descriptor FIFO (6 for the slice end once its mark is made),
   // 5 for an item in the item register, 4 for an uncommitted word in the hold, 3 for a committed
-  // one, 2 for the word being read and 1 in the output FIFO. Every further step the packer may
-  // still take on one descriptor weighs 6, since it makes an item of weight 5. Every cycle without
-  // a stall lowers the rank until the tokens weigh 0, and the slice start, at most 12 segments,
-  // the slice end and 4 further steps give at most 304 at the start.
+  // one, 2 for the word being read or an uncommitted entry of the output FIFO and 1 for a
+  // committed entry. Every further step the packer may still take on one descriptor weighs 6,
+  // since it makes an item of weight 5. Every cycle without a stall lowers the rank until the
+  // tokens weigh 0, and the slice start, at most 12 segments, the slice end and 4 further steps
+  // give at most 304 at the start.
   localparam int unsigned SLICE_BINS = 12;
   localparam int unsigned TOKEN_WEIGHT = 20;
   localparam int unsigned EXTRA_WEIGHT = 6;
@@ -391,14 +402,15 @@ module fv_cabac_join_hold
       marks = marks + 4'(u_core.item_r.kind == OUT_MB_MARK);
     end
     rank = rank + 10'd4 * 10'(uncommitted) + 10'd3 * 10'(committed)
-        + 10'd2 * 10'(u_core.u_hold.read_pending_r) + 10'(u_core.u_hold.u_out_fifo.count_r);
+        + 10'd2 * 10'(u_core.u_hold.read_pending_r) + 10'd2 * 10'(u_core.u_hold.fifo_count)
+        - 10'(fifo_committed);
     for (int slot = 0; slot < 4; slot++) begin
       if (slot < 32'(u_core.u_hold.u_side_fifo.count_r)) begin
         held = u_core.u_hold.u_side_fifo.mem_r[(32'(u_core.u_hold.u_side_fifo.rd_ptr_r)+slot)%4];
         ends = ends + 4'(held.kind == OUT_SLICE_END);
       end
-      if (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) begin
-        held = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
+      if (slot < 32'(u_core.u_hold.fifo_count)) begin
+        held = u_core.u_hold.fifo_r[2'(u_core.u_hold.fifo_read_r+3'(slot))];
         ends = ends + 4'(held.kind == OUT_SLICE_END);
       end
     end
@@ -477,8 +489,8 @@ module fv_cabac_join_hold
     for (int slot = 0; slot < 4; slot++) begin
       held = u_core.u_hold.u_side_fifo.mem_r[(32'(u_core.u_hold.u_side_fifo.rd_ptr_r)+slot)%4];
       end_left |= (slot < 32'(u_core.u_hold.u_side_fifo.count_r)) && (held.kind == OUT_SLICE_END);
-      held = u_core.u_hold.u_out_fifo.mem_r[(32'(u_core.u_hold.u_out_fifo.rd_ptr_r)+slot)%4];
-      end_left |= (slot < 32'(u_core.u_hold.u_out_fifo.count_r)) && (held.kind == OUT_SLICE_END);
+      held = u_core.u_hold.fifo_r[2'(u_core.u_hold.fifo_read_r+3'(slot))];
+      end_left |= (slot < 32'(u_core.u_hold.fifo_count)) && (held.kind == OUT_SLICE_END);
     end
   end
 
@@ -709,8 +721,8 @@ module fv_cabac_join_hold
       `HOLD_FACT((mb_data_r == '0) || (32'(mb_data_r) < 32'(made_r)));
       if (u_core.u_hold.ahead_r == '0) begin
         `HOLD_FACT(
-            32'(uncommitted) + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA))
-            <= 32'(mb_data_r));
+            32'(uncommitted) + 32'(u_core.u_hold.fifo_count) - 32'(fifo_committed)
+            + 32'(u_core.item_valid_r && (u_core.item_r.kind == OUT_DATA)) <= 32'(mb_data_r));
       end
 
       // data without a verdict has the end of its macroblock still to come
@@ -764,8 +776,9 @@ module fv_cabac_join_hold
       `HOLD_FACT(!verdict_valid || !verdict_pcm);
 
       // the hold's own rules
-      `HOLD_FACT(!u_core.u_hold.fifo_push || u_core.u_hold.fifo_ready);
-      `HOLD_FACT(!(u_core.u_hold.direct && u_core.u_hold.read_pending_r));
+      `HOLD_FACT(!u_core.u_hold.fifo_push || !u_core.u_hold.fifo_full);
+      `HOLD_FACT(!u_core.u_hold.fifo_open || (u_core.u_hold.ahead_r == '0));
+      `HOLD_FACT(!(u_core.u_hold.take && u_core.u_hold.stage && u_core.u_hold.read_pending_r));
       `HOLD_FACT(!u_core.u_hold.side_pop || u_core.u_hold.side_valid);
       `HOLD_FACT(!u_core.u_hold.write || (32'(u_core.u_hold.held_r) < HOLD_WORDS));
 `endif
@@ -778,7 +791,7 @@ module fv_cabac_join_hold
       // every word in use and committed, so one must be read while the output FIFO has room
       if ((32'(u_core.u_hold.held_r) == HOLD_WORDS)
           && (32'(POINTER_W'(u_core.u_hold.commit_addr_r - u_core.u_hold.read_addr_r)) == HOLD_WORDS)
-          && (32'(u_core.u_hold.u_out_fifo.count_r) + 32'(u_core.u_hold.read_pending_r) < 4)) begin
+          && (32'(u_core.u_hold.fifo_count) + 32'(u_core.u_hold.read_pending_r) < 4)) begin
         assert (u_core.u_hold.read);
       end
 `endif
