@@ -22,40 +22,30 @@ module alr_cabac_hpc_ctx
     input hpc_ctx_t [GROUP-1:0]            i_write_state
 );
 
-  localparam int unsigned INIT_ROW_W = $clog2(INIT_TABLE_ROWS);
-  localparam int unsigned PRODUCT_W = 15;
-  localparam int unsigned PRE_W = 11;
-  localparam int unsigned INIT_CONTEXTS = INIT_LANES * INIT_ROW_CONTEXTS;
+  localparam int unsigned PRODUCT_W = 13;
+  localparam int unsigned PRE_W = 10;
 
-  hpc_ctx_t [     CONTEXTS-1:0]                             ctx_r;
-  hpc_ctx_t [     CONTEXTS-1:0]                             ctx_snap_r;
+  hpc_ctx_t [         CONTEXTS-1:0]      ctx_r;
+  hpc_ctx_t [         CONTEXTS-1:0]      ctx_snap_r;
 
   // init walk
-  logic                                                     walk_r;
-  logic     [  INIT_STEP_W-1:0]                             step_r;
-  logic                                                     table_valid_r;
-  logic     [  INIT_STEP_W-1:0]                             table_step_r;
-  logic     [         QP_W-1:0]                             qp_r;
-  logic     [   INIT_LANES-1:0][INIT_ROW_CONTEXTS-1:0][7:0] rom_m;
-  logic     [   INIT_LANES-1:0][INIT_ROW_CONTEXTS-1:0][7:0] rom_n;
-  logic     [   INIT_LANES-1:0][INIT_ROW_CONTEXTS-1:0][7:0] m_r;
-  logic     [   INIT_LANES-1:0][INIT_ROW_CONTEXTS-1:0][7:0] n_r;
-  hpc_ctx_t [INIT_CONTEXTS-1:0]                             init_state;
+  logic                                  walk_r;
+  logic     [      INIT_STEP_W-1:0]      step_r;
+  logic     [             QP_W-1:0]      qp_r;
+  logic     [INIT_ROW_CONTEXTS-1:0][7:0] rom_m;
+  logic     [INIT_ROW_CONTEXTS-1:0][7:0] rom_n;
+  hpc_ctx_t [INIT_ROW_CONTEXTS-1:0]      init_state;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_restore) begin
-      walk_r        <= 1'b0;
-      step_r        <= '0;
-      table_valid_r <= 1'b0;
-    end else begin
-      if (i_start) begin
-        walk_r <= 1'b1;
-        step_r <= '0;
-      end else if (walk_r) begin
-        walk_r <= 32'(step_r) != INIT_STEPS - 1;
-        step_r <= step_r + 1'b1;
-      end
-      table_valid_r <= walk_r;
+      walk_r <= 1'b0;
+      step_r <= '0;
+    end else if (i_start) begin
+      walk_r <= 1'b1;
+      step_r <= '0;
+    end else if (walk_r) begin
+      walk_r <= 32'(step_r) != INIT_STEPS - 1;
+      step_r <= step_r + 1'b1;
     end
   end
 
@@ -65,47 +55,49 @@ module alr_cabac_hpc_ctx
     end
   end
 
-  for (genvar lane = 0; lane < INIT_LANES; lane++) begin : g_rom
-    alr_cabac_init_rom u_init_rom (
-        .i_row(INIT_ROW_W'(step_r * INIT_LANES + lane)),
-        .o_m  (rom_m[lane]),
-        .o_n  (rom_n[lane])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (walk_r) begin
-      table_step_r <= step_r;
-      m_r          <= rom_m;
-      n_r          <= rom_n;
-    end
-  end
+  alr_cabac_init_rom #(
+      .ROWS        (INIT_STEPS),
+      .ROW_CONTEXTS(INIT_ROW_CONTEXTS)
+  ) u_init_rom (
+      .i_row(step_r),
+      .o_m  (rom_m),
+      .o_n  (rom_n)
+  );
 
   // preCtxState = Clip3(1, 126, ((m * SliceQP) >> 4) + n)
-  for (genvar index = 0; index < INIT_CONTEXTS; index++) begin : g_init
-    logic signed [          7:0] m;
+  for (genvar index = 0; index < INIT_ROW_CONTEXTS; index++) begin : g_init
+    logic signed [          6:0] m;
     logic signed [          7:0] n;
     logic signed [PRODUCT_W-1:0] product;
     logic signed [    PRE_W-1:0] pre;
+    logic                        low;
+    logic                        high;
     logic        [          6:0] clipped;
 
-    assign m       = m_r[index/INIT_ROW_CONTEXTS][index%INIT_ROW_CONTEXTS];
-    assign n       = n_r[index/INIT_ROW_CONTEXTS][index%INIT_ROW_CONTEXTS];
+    // every m of the table lies within -31 to 49, which the table script checks, so m is cut to
+    // 7 bits to narrow the multiplier
+    assign m       = rom_m[index][6:0];
+    assign n       = rom_n[index];
     assign product = m * $signed({1'b0, qp_r});
     assign pre     = PRE_W'(product >>> 4) + PRE_W'(n);
 
+    // below 1 or above 126
+    assign low     = pre[PRE_W-1] || (pre == '0);
+    assign high    = !pre[PRE_W-1] && ((pre[PRE_W-2:7] != '0) || (&pre[6:0]));
+
     always_comb begin
-      if (pre < PRE_W'(1)) begin
+      if (low) begin
         clipped = 7'd1;
-      end else if (pre > PRE_W'(126)) begin
+      end else if (high) begin
         clipped = 7'd126;
       end else begin
         clipped = pre[6:0];
       end
-      init_state[index].mps = clipped > 7'd63;
-      init_state[index].state = clipped > 7'd63 ? PSTATE_W'(clipped - 7'd64)
-                                                : PSTATE_W'(7'd63 - clipped);
     end
+
+    // valMPS is preCtxState > 63, and pStateIdx is then preCtxState - 64, else 63 - preCtxState
+    assign init_state[index].mps   = clipped[6];
+    assign init_state[index].state = clipped[6] ? clipped[5:0] : ~clipped[5:0];
   end
 
   // reads
@@ -119,8 +111,8 @@ module alr_cabac_hpc_ctx
     for (int unsigned index = 0; index < CONTEXTS; index++) begin
       if (i_restore) begin
         ctx_r[index] <= ctx_snap_r[index];
-      end else if (table_valid_r && (32'(table_step_r) == index / INIT_CONTEXTS)) begin
-        ctx_r[index] <= init_state[index%INIT_CONTEXTS];
+      end else if (walk_r && (32'(step_r) == index / INIT_ROW_CONTEXTS)) begin
+        ctx_r[index] <= init_state[index%INIT_ROW_CONTEXTS];
       end else begin
         for (int lane = 0; lane < GROUP; lane++) begin
           if (i_write_valid[lane] && (32'(i_write_ctx[lane]) == index)) begin
@@ -138,7 +130,7 @@ module alr_cabac_hpc_ctx
     end
   end
 
-  assign o_init_busy = walk_r || table_valid_r;
+  assign o_init_busy = walk_r;
 
 `ifndef SYNTHESIS
   logic write_in_range;

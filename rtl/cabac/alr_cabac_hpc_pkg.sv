@@ -11,11 +11,9 @@ package alr_cabac_hpc_pkg;
   localparam int unsigned RENORM_W = 3;
   localparam logic [IRANGE_W-1:0] IRANGE_INIT = IRANGE_W'(510);
 
-  // init walk over the (m, n) table rows
-  localparam int unsigned INIT_TABLE_ROWS = 58;
-  localparam int unsigned INIT_ROW_CONTEXTS = 8;
-  localparam int unsigned INIT_LANES = 2;
-  localparam int unsigned INIT_STEPS = INIT_TABLE_ROWS / INIT_LANES;
+  // init walk, one (m, n) table row per cycle
+  localparam int unsigned INIT_ROW_CONTEXTS = 64;
+  localparam int unsigned INIT_STEPS = (CTX_COUNT + INIT_ROW_CONTEXTS - 1) / INIT_ROW_CONTEXTS;
   localparam int unsigned INIT_STEP_W = $clog2(INIT_STEPS);
 
   // verilog_format: off

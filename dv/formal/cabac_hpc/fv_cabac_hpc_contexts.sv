@@ -226,7 +226,7 @@ module fv_cabac_hpc_contexts
   always_comb begin
     if (!first_r) begin
       assert (32'(u_core.u_window.fill_r) <= WINDOW);
-      assert (!u_core.u_ctx.walk_r && !u_core.u_ctx.table_valid_r);
+      assert (!u_core.u_ctx.walk_r);
       assert (queue_match);
       assert (entries_match);
       assert (head_match);
