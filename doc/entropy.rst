@@ -41,8 +41,8 @@ Module                    Contents
 ========================= ====================================================================
 
 ``alr_cabac_init_rom`` is written by ``dv/scripts/gen_cabac_tables.py`` from the I-slice
-columns of tables 9-12 to 9-33 of the standard. It has 8 rows of 64 contexts. Contexts 11 to
-59 and 276, which an I slice never reads, and the padding of the last row (ctxIdx 460 to 511)
+columns of tables 9-12 to 9-33 of the standard. It has 15 rows of 32 contexts. Contexts 11 to
+59 and 276, which an I slice never reads, and the padding of the last row (ctxIdx 460 to 479)
 hold (0, 0). The file list of the range coder alone is ``rtl/cabac/hpc.f``.
 
 Input channels
@@ -118,8 +118,8 @@ Context memory
 
 The 460 contexts (ctxIdx 0 to 459) are 7-bit flops, valMPS and pStateIdx, which stage 1 reads
 and writes directly. They are initialized at slice start from the I-slice (m, n) values and
-SliceQP, which is clipped to 51. One table row of 64 contexts is written per cycle, straight
-from the table through the arithmetic, so a slice start keeps stage 1 busy for 8 cycles. The
+SliceQP, which is clipped to 51. One table row of 32 contexts is written per cycle, straight
+from the table through the arithmetic, so a slice start keeps stage 1 busy for 15 cycles. The
 contexts are not reset. ``CONTEXTS`` sets the size of the memory, 460 in the design and 8 in
 the proofs.
 
@@ -593,7 +593,7 @@ ten bins that are all MPS take four groups.
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes
 at most 8 bypass bins a cycle, the bypass bins of a group being those that follow its regular
-bins. It gives 3.365 regular and terminate bins per coding cycle and 4.020 bins per cycle
+bins. It gives 3.365 regular and terminate bins per coding cycle and 4.014 bins per cycle
 with the bypass bins (291,153 regular and terminate, 63,995 bypass), where no group reaches past
 the end of a macroblock (3.401 and 4.042 while groups could). The test fails when the second
 figure is below 3.
@@ -1055,7 +1055,7 @@ freely in every cycle and held until taken. The output channels are always ready
 
 One module is replaced. ``fv_cabac_ctx_free`` takes the place of ``alr_cabac_hpc_ctx`` and keeps
 the contexts through the slice start, and the one-bin coder is built with ``FREE_INIT``, so both
-coders start from the same free contexts instead of an initialization walk of 8 cycles. The
+coders start from the same free contexts instead of an initialization walk of 15 cycles. The
 initialization is checked by the ``cabac_hpc`` testbench, which compares a checksum of the
 contexts at every slice end, and by the Verilator run below.
 
@@ -1068,7 +1068,7 @@ Before the coder saved its contexts at a macroblock's first group, its first byt
 cycles after the reset at the earliest, and the bounded check passed step 19 but did not finish
 step 20, about the first step at which a followed bit can be compared (runs below). On the
 present coder, frame 18 took 2 min 9 s with the AIG and frame 19 had not finished 12 min later,
-and a slice took up to 24 cycles in the Verilator run below. The job is therefore kept under
+and a slice took up to 23 cycles in the Verilator run below. The job is therefore kept under
 ``dv/formal/cabac/open`` and is not part of ``make formal``, and the requirement of a miter over
 12 bins is not met. The split of the statement into parts, the three further jobs under
 ``open`` and what each has shown are described under Formal proofs in the verification manual.
@@ -1106,9 +1106,9 @@ the design's own stages 1 and 2, context memory, initialization and low update, 
 from 0 to 51 for each slice and random group sizes on both coders, with the properties of the
 job as the concurrent assertions ``a_miter_bit``, ``a_miter_slice``, ``a_miter_mb_bits``,
 ``a_miter_deadline`` (both slices end within 160 cycles) and ``a_miter_commit``. A run of 4,000
-slices compared 70,848 stream bits, of which the followed bit fell inside the stream in 1,724
-slices. The longest slice took 36 cycles including the initialization of the one-bin coder (8
-rows of 64 contexts), and the four-bin coder took up to 24 cycles without its own
+slices compared 70,824 stream bits, of which the followed bit fell inside the stream in 1,678
+slices. The longest slice took 43 cycles including the initialization of the one-bin coder (15
+rows of 32 contexts), and the four-bin coder took up to 23 cycles without its own
 initialization (53 cycles before it saved its contexts at a macroblock's first group). This is
 a simulation with random inputs and does not replace a proof.
 

@@ -1961,7 +1961,7 @@ long.
 ========================== ================================================================
 Variant                    Result
 ========================== ================================================================
-``cabac_miter.default``    pass: 4,000 slices of up to 12 bins, the longest 24 cycles after
+``cabac_miter.default``    pass: 4,000 slices of up to 12 bins, the longest 23 cycles after
                            the context initialization, and 686 slices of random segments
                            through the emit stage
 ``cabac_miter.first_put``  pass: 300 runs of the slice below with random group sizes

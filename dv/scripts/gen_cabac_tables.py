@@ -9,7 +9,7 @@ import os
 import subprocess
 import sys
 
-ROW_CONTEXTS = 64
+ROW_CONTEXTS = 32
 
 INIT_I = """
     20 -15   2 54   3 74  20 -15   2 54   3 74 -28 127 -23 104  -6 53  -1 54

@@ -12,7 +12,7 @@ package alr_cabac_hpc_pkg;
   localparam logic [IRANGE_W-1:0] IRANGE_INIT = IRANGE_W'(510);
 
   // init walk, one (m, n) table row per cycle
-  localparam int unsigned INIT_ROW_CONTEXTS = 64;
+  localparam int unsigned INIT_ROW_CONTEXTS = 32;
   localparam int unsigned INIT_STEPS = (CTX_COUNT + INIT_ROW_CONTEXTS - 1) / INIT_ROW_CONTEXTS;
   localparam int unsigned INIT_STEP_W = $clog2(INIT_STEPS);
 

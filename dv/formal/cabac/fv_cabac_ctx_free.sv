@@ -1,6 +1,6 @@
 // Takes the place of alr_cabac_hpc_ctx in the coder miter. The contexts are kept, read, written
 // and saved as there, but a slice start leaves them as they are, so both coders start from the
-// same free contexts without the 8-cycle walk in front of every bounded trace.
+// same free contexts without the 15-cycle walk in front of every bounded trace.
 module alr_cabac_hpc_ctx
   import alr_pkg::*;
   import alr_cabac_hpc_pkg::*;

@@ -11,9 +11,9 @@ package fv_onebin_pkg;
   localparam int unsigned STATE_W = 6;
   localparam int unsigned SHIFT_W = 3;
   localparam int unsigned CHUNK_BITS = 16;
-  localparam int unsigned INIT_ROWS = 8;
-  localparam int unsigned INIT_ROW_W = 3;
-  localparam int unsigned INIT_ROW_CONTEXTS = 64;
+  localparam int unsigned INIT_ROWS = 15;
+  localparam int unsigned INIT_ROW_W = 4;
+  localparam int unsigned INIT_ROW_CONTEXTS = 32;
 
   typedef enum logic [2:0] {
     OP_INIT   = 3'd0,
