@@ -53,7 +53,6 @@ module alr_cabac
   logic                                         reg_through;
   logic                                         reg_head_valid;
   logic                                         reg_pop;
-  logic        [            REG_LANE_CNT_W-1:0] reg_head_count;
   logic                                         byp_head_valid;
   logic                                         byp_pop;
   logic        [            BYP_LANE_CNT_W-1:0] byp_head_count;
@@ -162,7 +161,6 @@ module alr_cabac
   assign reg_through    = !reg_fifo_valid;
   assign reg_fifo_push  = reg_offer && !(reg_through && reg_pop);
   assign reg_head_valid = reg_fifo_valid || reg_offer;
-  assign reg_head_count = reg_through ? i_reg_count : reg_fifo_head_count;
 
   alr_fifo #(
       .WIDTH(BYP_GROUP_W),
@@ -187,27 +185,28 @@ module alr_cabac
   assign o_byp_ready = byp_fifo_ready && !blocked;
 
   alr_cabac_front u_front (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_flush         (i_flush || restore),
-      .i_reg_valid     (reg_head_valid),
-      .o_reg_pop       (reg_pop),
-      .i_reg_count     (reg_head_count),
-      .i_reg_entries   (reg_fifo_head_entries),
-      .i_reg_through   (reg_through),
-      .i_reg_offered   (i_reg_entries),
-      .o_token_pcm     (token_pcm),
-      .o_token_pcm_last(token_pcm_last),
-      .o_bin_valid     (bin_valid),
-      .i_bin_ready     (bin_ready),
-      .o_bin_count     (bin_count),
-      .o_bins          (lane_bins),
-      .o_bins_waited   (bins_waited),
-      .o_token_valid   (token_valid),
-      .i_token_ready   (token_ready),
-      .o_token_kind    (token_kind),
-      .o_token_slice   (token_slice),
-      .o_busy          (front_busy)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush || restore),
+      .i_reg_valid        (reg_head_valid),
+      .o_reg_pop          (reg_pop),
+      .i_reg_count        (reg_fifo_head_count),
+      .i_reg_entries      (reg_fifo_head_entries),
+      .i_reg_through      (reg_through),
+      .i_reg_offered_count(i_reg_count),
+      .i_reg_offered      (i_reg_entries),
+      .o_token_pcm        (token_pcm),
+      .o_token_pcm_last   (token_pcm_last),
+      .o_bin_valid        (bin_valid),
+      .i_bin_ready        (bin_ready),
+      .o_bin_count        (bin_count),
+      .o_bins             (lane_bins),
+      .o_bins_waited      (bins_waited),
+      .o_token_valid      (token_valid),
+      .i_token_ready      (token_ready),
+      .o_token_kind       (token_kind),
+      .o_token_slice      (token_slice),
+      .o_busy             (front_busy)
   );
 
   // a slice token waits until the range coder is empty, so it stays in bin order

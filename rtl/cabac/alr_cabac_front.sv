@@ -12,6 +12,7 @@ module alr_cabac_front
     input  logic       [REG_LANE_CNT_W-1:0] i_reg_count,
     input  reg_entry_t [     REG_LANES-1:0] i_reg_entries,
     input  logic                            i_reg_through,
+    input  logic       [REG_LANE_CNT_W-1:0] i_reg_offered_count,
     input  reg_entry_t [     REG_LANES-1:0] i_reg_offered,
 
     output logic                          o_bin_valid,
@@ -44,9 +45,10 @@ module alr_cabac_front
   logic                            take_token;
 
   // Entries from the current index on. A group offered straight from the input is at index 0,
-  // so it skips the rotation, which keeps the context read from the input port short.
+  // so it skips the rotation and the count subtract, which keeps the context read from the input
+  // port short.
   always_comb begin
-    remaining = i_reg_count - REG_LANE_CNT_W'(index_r);
+    remaining = i_reg_through ? i_reg_offered_count : i_reg_count - REG_LANE_CNT_W'(index_r);
     for (int lane = 0; lane < REG_LANES; lane++) begin
       lanes[lane] = i_reg_through ? i_reg_offered[lane]
                                   : i_reg_entries[(32'(index_r)+lane)%REG_LANES];
@@ -126,12 +128,18 @@ module alr_cabac_front
 `ifndef SYNTHESIS
   a_reg_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_valid |-> (i_reg_count != '0) && (32'(i_reg_count) <= REG_LANES))
+    i_reg_valid && !i_reg_through |-> (i_reg_count != '0) && (32'(i_reg_count) <= REG_LANES))
   else $error("regular group count %0d out of range", i_reg_count);
+
+  a_offered_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reg_valid && i_reg_through |-> (i_reg_offered_count != '0)
+        && (32'(i_reg_offered_count) <= REG_LANES))
+  else $error("offered group count %0d out of range", i_reg_offered_count);
 
   a_index_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_reg_valid |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
+    i_reg_valid && !i_reg_through |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
   else $error("group index %0d beyond its count", index_r);
 
   a_through_index :
