@@ -447,11 +447,18 @@ module tb_cabac;
 
   // Skips the rest of an aborted attempt and holds the channel at the end of an attempt or of a
   // macroblock above the safe weight until its verdict has arrived.
-  task automatic channel_marks(ref int index, input bit bypass);
+  task automatic channel_marks(ref int index, input bit bypass, input int slice);
     int attempt = aborted_attempt(index, bypass);
     bit waited = 1'b0;
     if (attempt >= 0) index = bypass ? attempt_byp_end[attempt] : attempt_reg_end[attempt];
     for (int i = 0; i < attempt_verdict.size(); i++) begin
+      // A slice without bypass bins starts at the bypass position where the one before it ended,
+      // and the verdicts are counted again after a cut slice, so only this slice's attempts hold
+      // the bypass channel.
+      if (bypass && (attempt_reg_start[i] < reg_first[slice]
+          || attempt_reg_start[i] >= reg_first[slice+1])) begin
+        continue;
+      end
       if (!bypass && attempt < 0 && attempt_run[i] && index == attempt_reg_end[i]) check_run_long();
       if (index == (bypass ? attempt_byp_end[i] : attempt_reg_end[i])) begin
         while (verdict_count < attempt_verdict[i]) @(posedge clk);
@@ -510,7 +517,7 @@ module tb_cabac;
           wait (aborts_done > done_before);
           break;
         end
-        channel_marks(index, 1'b0);
+        channel_marks(index, 1'b0, s);
         if (index >= limit) break;
         pause_regular(index);
         if (hold_points.size() != 0 && index == hold_points[0]) begin
@@ -520,6 +527,9 @@ module tb_cabac;
           @(negedge clk);
         end
         gap(stall_percent / 3);
+
+        // an abort verdict that arrived during the waits above ends the attempt here
+        if (aborted_attempt(index, 1'b0) >= 0) continue;
         size = 1 + $urandom_range(REG_LANES - 1);
         if (index + size > limit) size = limit - index;
         if (cut >= 0 && index + size > cut) size = cut - index;
@@ -565,13 +575,16 @@ module tb_cabac;
       if (trace_abort[s] != 0) wait_previous(s);
       while (index < limit) begin
         if (trace_abort[s] != 0 && (abort_request || abort_active)) break;
-        channel_marks(index, 1'b1);
+        channel_marks(index, 1'b1, s);
         if (index >= limit) break;
         byp_position = index;
         for (int i = 0; i < pause_byp.size(); i++) begin
           if (pause_byp[i] <= index) wait (pauses_done > i);
         end
         gap(stall_percent / 3);
+
+        // an abort verdict that arrived during the waits above ends the attempt here
+        if (aborted_attempt(index, 1'b1) >= 0) continue;
         size = 1 + $urandom_range(BYP_LANES - 1);
         if (index + size > limit) size = limit - index;
         if (index + size > next_stop(index, 1'b1)) size = next_stop(index, 1'b1) - index;
@@ -596,6 +609,10 @@ module tb_cabac;
         if (!sent) break;
         index += size;
         bypass_sent += size;
+
+        // The regular channel waits at a pause for this position. The slice end can come right
+        // after the pause, and a cut slice that follows waits for this one, so it moves here.
+        byp_position = index;
       end
       if (trace_abort[s] != 0) wait (aborts_done > done_before);
     end
