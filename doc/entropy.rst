@@ -538,27 +538,29 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +254.4 ps
-Stage 1 window                                ``u_hpc.u_window``          +26.8 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +331.6 ps
-Front                                         ``u_front``                 +772.0 ps
-Bypass merge                                  ``u_merge``                 +197.9 ps
-Low update, reduction and update              ``u_low``                   +453.9 ps
-Emit stage, limit counts and verdict          ``u_emit``                  +561.1 ps
-Bit packer and marks                          ``u_pack``                  +436.7 ps
-Output hold and output FIFO                   ``u_hold``                  +210.5 ps
-Descriptor FIFO                               ``u_desc_fifo``             +265.0 ps
-Regular group FIFO                            ``u_reg_fifo``              +466.3 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +193.0 ps
-Worst, output ports included                                              +26.8 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +241.0 ps
+Stage 1 window                                ``u_hpc.u_window``          +59.6 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +352.6 ps
+Front                                         ``u_front``                 +923.4 ps
+Bypass merge                                  ``u_merge``                 +116.5 ps
+Low update, reduction and update              ``u_low``                   +399.9 ps
+Emit stage, limit counts and verdict          ``u_emit``                  +217.8 ps
+Bit packer and marks                          ``u_pack``                  +362.2 ps
+Output hold and output FIFO                   ``u_hold``                  +481.6 ps
+Descriptor FIFO                               ``u_desc_fifo``             +318.4 ps
+Regular group FIFO                            ``u_reg_fifo``              +641.1 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +170.0 ps
+Worst, output ports included                                              +59.6 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 148,560 cells and
-21,083 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
+The timing target is met with no failing endpoint. The netlist has 150,657 cells and
+21,298 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
 from the entries of the regular input port, which a group offered to the empty FIFO passes
 straight to the front, through the context read into the stage 1 window. The front takes such a
-group past its rotation, which is always by 0 then, to keep this path short. The worst path
-outside ``alr_cabac_hpc`` runs from the count of the coded FIFO into its own count (+193.0 ps).
+group past its rotation and its count past the subtract of the FIFO index, which is always 0
+then, to keep this path short. The worst path outside ``alr_cabac_hpc`` runs from the count of
+the coded FIFO into the bypass merge (+116.5 ps), and the emit stage's worst path starts at the
+reduce stage of the low update, from which a segment without addends is joined (+217.8 ps).
 Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the
@@ -568,8 +570,9 @@ Earlier runs missed on two paths, both fixed in the RTL:
   abort gate of the descriptor push into the credit check of the merge and its busy flag. The
   credit now counts the emit stage's registered descriptor valid.
 
-The hold slack before clock tree synthesis is -3.8 ps, from input ports with 20 ps of minimum
-delay. Placement, routing and the fast corner have not been run on this unit.
+The hold slack before clock tree synthesis is -11.1 ps. The target does not print its path, and
+hold is not judged before the clock tree is built. Placement, routing and the fast corner have not
+been run on this unit.
 
 Throughput
 ~~~~~~~~~~
@@ -584,31 +587,33 @@ QP takes the 16 frames of the throughput list (verification manual, Throughput f
 === ==================
 QP  Enable duty
 === ==================
-12  94.5% (95.5%)
-22  91.1% (93.8%)
-27  86.6% (90.6%)
-37  76.4% (84.1%)
-51  54.7% (69.1%)
+12  94.4% (95.4%)
+22  90.9% (93.5%)
+27  86.2% (90.2%)
+37  75.5% (83.3%)
+51  53.4% (67.4%)
 === ==================
 
-At QP 22 the coder takes 3.68 bins per cycle, so that target is met. The duty target at QP 37
+At QP 22 the coder takes 3.69 bins per cycle, so that target is met. The duty target at QP 37
 is missed. Nine of the 16 frames at QP 37 are bound by entropy coding, among them
-``uniform_37`` with 1,448.5 bins per macroblock at 4.37 bins per cycle and ``quadrants_37`` with
-552.4 at 3.89, and the coder is clocked for most of their window. The other seven are bound by
-the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.72 bins
+``uniform_37`` with 1,448.5 bins per macroblock at 4.39 bins per cycle and ``quadrants_37`` with
+552.4 at 3.92, and the coder is clocked for most of their window. The other seven are bound by
+the pixel pipeline and carry 10 to 79 bins per macroblock (``mandelbrot_37`` 78.8 at 2.86 bins
 per cycle). A clocked cycle always takes a step (see Abort, idle and clock enable), and most
 take a transfer from ``alr_se``, so the clocked cycles of a frame bound by the pixel pipeline
 follow the rate at which ``alr_se`` forms the bins of a macroblock, plus the cycles in which
 the last segments of each macroblock pass stage 3 on their own.
 
 A macroblock of ``flat128_37`` that arrives alone, with 10 bins in three groups from
-``alr_se``, keeps the clock on for 10 to 12 cycles: three transfers, the first stage 2
-result in the cycle after the first transfer, three or four results, the last segment one cycle
-after the last result, two cycles from the last segment to the verdict, and one or two cycles in
-which the hold passes the mark, and the data item that waited for the verdict in front of it,
-to alr_nal. The last segment takes three cycles to the verdict when it holds an LPS or a bypass
-bin of value 1. The fourth result comes from the hybrid path coverage, which codes four bins in
-one cycle only when one of them is an LPS, so ten bins that are all MPS take four groups.
+``alr_se``, keeps the clock on for 11 or 12 cycles: three transfers, three or four stage 2
+results from the cycle after the last transfer, the last segment one cycle after the last
+result, three cycles from the last segment to the verdict, and one cycle in which the item
+register passes the macroblock's mark to the hold, which offers it to alr_nal at once. A data
+item that waited for the verdict in the hold's output FIFO goes out first and adds a cycle. A
+last segment of MPS bins and bypass bins of value 0 reaches the verdict a cycle sooner, because
+the low update joins it to the chunk in front of it. The fourth result comes from the hybrid
+path coverage, which codes four bins in one cycle only when one of them is an LPS, so ten bins
+that are all MPS take four groups.
 
 The range coder alone is measured by ``cabac_hpc.qp22`` on the model's bins at QP 22 for the
 contents of ``dv/tests/cases/cabac_hpc.txt``, with a testbench stand-in for stage 3 that takes

@@ -872,7 +872,7 @@ Known failures
 listed variant still runs, and ``dv/bin/run_tests`` reports its failure as ``KNOWN`` without
 failing ``make test``. A variant that measures targets is listed with the field ``targets=``
 ahead of its reason. The field holds one ``KEY:FIGURE`` entry for each missed target, separated
-by commas (``targets=loop_max:106,duty_cabac_qp37:76.8%``). A figure is a decimal number, with
+by commas (``targets=loop_max:106,duty_cabac_qp37:75.5%``). A figure is a decimal number, with
 ``%`` where the ``TARGET`` line prints one. Such a variant is reported as ``KNOWN`` only when its
 run meets all of these conditions:
 
@@ -892,14 +892,16 @@ reported as ``KNOWN`` whatever makes it fail. ``dv/bin/mutants`` runs each row t
 ``dv/bin/run_tests``, so a fault that makes a listed variant miss another target, move a listed
 one further from its limit, or fail in any other way, counts as killed.
 
-The rule was run on 2026-12-22 with ``TESTS='^top\.targets$' JOBS=2 dv/bin/run_tests
-dv/top/top``, with the ``dv/bin/run_tests`` of this tree and ``top.targets`` listed as
-``targets=loop_max:106,duty_cabac_qp37:76.8%``. On the RTL of commit f1b2d1a, from before the
-latency of the coder's stages was cut, the variant missed ``loop_max`` (106) and
-``duty_cabac_qp37`` (79.6%), and the run printed ``FAIL top.targets duty_cabac_qp37 at 79.6% is
-further from its limit of 70% than the listed 76.8%`` and exited with 1. On the present RTL it
-missed the same two targets at 106 and 76.8%, printed ``KNOWN top.targets missed
-duty_cabac_qp37 76.8% (listed 76.8%), loop_max 106 (listed 106)`` and exited with 0. On the RTL
+The rule was run on 2026-12-22 with ``TESTS='^top\.targets$' dv/bin/run_tests dv/top/top``,
+with the ``dv/bin/run_tests`` of this tree and ``top.targets`` listed as
+``targets=loop_max:106,duty_cabac_qp37:75.5%``. On the RTL of commit 7935120, which still has
+the front's output register, the table register of the context walk, the hold's RAM round trip
+for data without a verdict and no join of segments without addends, the variant missed ``loop_max`` (106) and ``duty_cabac_qp37`` (76.8%), and the run
+printed ``FAIL top.targets duty_cabac_qp37 at 76.8% is further from its limit of 70% than the
+listed 75.5%`` and exited with 1. On the present RTL it missed the same two targets at 106 and
+75.5%, printed ``KNOWN top.targets missed duty_cabac_qp37 75.5% (listed 75.5%), loop_max 106
+(listed 106)`` and exited with 0. An earlier run of the rule, with the duty listed at 76.8%,
+failed in the same way on the RTL of commit f1b2d1a (79.6%). On the RTL
 of f1b2d1a, scratch copies of the list gave ``KNOWN`` with the duty listed at 80.0%, and
 ``FAIL`` with ``listed figure eighty of duty_cabac_qp37 does not parse`` and with ``targets=
 lists loop_max without a figure``. Before the rule compared figures, a run on the RTL of
@@ -1115,8 +1117,8 @@ has no verdict. The module ``tb_cabac_hold_cover`` is bound into ``alr_cabac_hol
 the entries into two states of its pointers: all 2,048 words in use and committed
 (``write_addr_r - read_addr_r`` is 2,048 and ``commit_addr_r`` equals ``write_addr_r``), and all
 in use with some not committed. The variant fails when either count is 0. In the last run
-(``cabac.hold_full``) the output was held for 3,606 cycles in slice 1 and the hold ended with
-2,048 committed words, and for 3,115 cycles in slice 4, where it ended with 1,791 of its 2,048
+(``cabac.hold_full``) the output was held for 3,632 cycles in slice 1 and the hold ended with
+2,048 committed words, and for 3,154 cycles in slice 4, where it ended with 1,788 of its 2,048
 words committed. On a copy of the tree with the hold of the earlier pointers, one bit narrower,
 the variant stopped at the watchdog (3,000,000 cycles) with one of its five complete slices out.
 

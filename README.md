@@ -2,7 +2,7 @@
 
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
 frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second for
-frames of at most 142 bins per macroblock on average (see Measured results), on one 533 MHz
+frames of at most 146 bins per macroblock on average (see Measured results), on one 533 MHz
 clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
 the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
 one level interrupt. Its decision and entropy-coding
@@ -124,12 +124,12 @@ failure.
 | Pixel-pipeline cycles per macroblock, maximum over the throughput list | at most 96 | 106 (missed) | `make test` (`top.perf`) |
 | Pixel-pipeline cycles per macroblock, frames alternating Intra 16x16 and Intra 8x8 | at most 64 | 54.1 | `make test` (`top.perf`) |
 | Round trip of a block whose fourth candidate wins after three restarts | at most 24 | 21 | `make test` (`loop.schedule`) |
-| CABAC bins per cycle at QP 22 | at least 3 | 3.68 | `make test` (`top.perf`) |
-| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 182.6 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 142 bins per macroblock (68.5 cycles at 2.08 bins per cycle, the lowest rate of a frame bound by entropy coding, `rgbtestsrc_37`) | `make test` (`top.perf`) |
+| CABAC bins per cycle at QP 22 | at least 3 | 3.69 | `make test` (`top.perf`) |
+| End-to-end cycles per macroblock over the throughput list, from the frame interval at the ports | (stated, no target, 68.5 at 4320p60 and 533 MHz) | 182.1 on average, with 525.1 bins per macroblock, and 36 of the 80 frames above 64. The coder sets the pace above about 146 bins per macroblock (68.5 cycles at 2.14 bins per cycle, the lowest rate of a frame bound by entropy coding, `rgbtestsrc_37`) | `make test` (`top.perf`) |
 | Regular bins per cycle out of `alr_se`, QP 22 noise | at least 4 | 3.980 | `make test` (`se.default`) |
 | `alr_cd` cycles per macroblock | at most 40 | 32 | `make test` (`cd.default`) |
 | `alr_chroma` cycles per macroblock | at most 48 | 31 average, 38 maximum | `make test` (`chroma.default`) |
-| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.5% / 29.6% / 33.4% / 76.4% (`alr_cabac` missed) | `make test` (`top.perf`) |
+| Enable duty at QP 37, `alr_cd` / `alr_fd` / `alr_rec` / `alr_cabac` | at most 70% | 34.5% / 29.7% / 33.5% / 75.5% (`alr_cabac` missed) | `make test` (`top.perf`) |
 | Enabled cycles per macroblock at QP 37, `alr_fd` / `alr_rec` | at most 44 | 32.6 / 37.0 | `make test` (`top.perf`) |
 | Bits and PSNR Y against the exhaustive search, QP 12 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.137 dB higher | `make test` (`model_ffmpeg.efficiency`) |
 | Bits and PSNR Y against the exhaustive search, QP 22 | at most 3% more, at most 0.1 dB lower | 0.18% fewer, 0.057 dB higher | `make test` (`model_ffmpeg.efficiency`) |
@@ -161,7 +161,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac`, 148,560 cells | +26.8 ps | `make synth SYN_UNIT=cabac` |
+| `alr_cabac`, 150,657 cells | +59.6 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
@@ -209,14 +209,13 @@ its reason.
   argued from the per-block bounds and not proved. The per-block bounds are checked to depth 52
   in `make formal`. Their induction step of depth 44 passed outside it, and the job with its own
   base case (`open/fd_sched_bound_induct.sby`) was not run to the end.
-- The enable duty of `alr_cabac` at QP 37 is 76.4% (target 70%), after two attempts, and above
-  the 76.0% it had while the last segments of a macroblock waited in stage 3 for the bins of the
-  next one. Stage 3 now runs in every cycle in which it holds work, so a macroblock that arrives
-  alone keeps the clock on from its first transfer until its mark leaves (11 to 13 cycles on
-  `flat128_37`, see `doc/entropy.rst`, Throughput). Nine of the 16 frames at QP 37 are bound by
-  entropy coding, and almost every clocked cycle of the coder takes a transfer from `alr_se` or
-  moves work through the stages, so gating idle cycles cannot reach 70%. Batching the transfers
-  of `alr_se` moved the duty by less than one point and was not kept.
+- The enable duty of `alr_cabac` at QP 37 is 75.5% (target 70%). Stage 3 runs in every cycle in
+  which it holds work, so a macroblock that arrives alone keeps the clock on from its first
+  transfer until its mark leaves (11 or 12 cycles on `flat128_37`, see `doc/entropy.rst`,
+  Throughput). Nine of the 16 frames at QP 37 are bound by entropy coding, and almost every
+  clocked cycle of the coder takes a transfer from `alr_se` or moves work through the stages, so
+  gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by less
+  than one point and was not kept.
 - `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
   its plan, because it waits for the coder's verdict after every macroblock that could be
   withdrawn.
@@ -339,10 +338,10 @@ its reason.
 - Mutant row 31 shows that the flush and reset of `loop.default` do not catch valid bits of the
   inverse transform kept through them. Only `loop.schedule` catches it.
 - A frame whose every macroblock passes the limit of 3,200 bits and is sent again as I_PCM
-  (`uniform_12`, 32 macroblocks) takes 1,836.6 cycles per macroblock over its frame interval
+  (`uniform_12`, 32 macroblocks) takes 1,834.6 cycles per macroblock over its frame interval
   (`top.perf`, column e2e/mb). Each macroblock is coded in full, withdrawn and coded again as
   I_PCM, and `alr_se` waits for each verdict; this cause is taken from the design's rules and
   has not been traced cycle by cycle. The loop time of that frame (40.8) is within its target,
   but such a frame codes far below the 4320p60 rate.
 - `top.targets` fails on the two missed targets above, which `dv/known_failures.txt` lists with
-  their figures (`loop_max` at 106 and `duty_cabac_qp37` at 76.8%).
+  their figures (`loop_max` at 106 and `duty_cabac_qp37` at 75.5%).
