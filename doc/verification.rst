@@ -2597,8 +2597,8 @@ their first error. The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, 
 coverage build of ``tb_top`` took up to 18 minutes.
 
 ``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
-28 min 2 s without it, beside two whole-design syntheses, and must stay under 45, and the
-coverage run alone (24 minutes at ``JOBS=4``) takes more than the 17 minutes left. It runs outside CI, like ``make pnr``.
+28 min 31 s without it, beside a whole-design synthesis and a gate-level run, and must stay under
+45, and the coverage run alone (24 minutes at ``JOBS=4``) takes more than the 16 minutes left. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation
@@ -2758,11 +2758,11 @@ X with every control output known.
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 148,964 (8 memory macros)
+     - 150,657 (8 memory macros)
      - ``cabac.stall``
-     - 19,373, the whole case
+     - 19,641, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown
-       payload in any of the 19,368 cycles compared after reset. Both replays from random
+       payload in any of the 19,636 cycles compared after reset. Both replays from random
        contents pass too.
    * - ``alr_chroma``
      - 209,921

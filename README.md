@@ -317,8 +317,8 @@ its reason.
   the whole-design netlist (it stopped at 16 GB), above the 12 GiB one job may take on the
   shared build machine.
 - `make coverage` runs outside CI, because it took 24 min at `JOBS=4` (the last `.ci/run`
-  took 28 min 2 s on a clean clone at commit `02ef4d0`, beside two whole-design syntheses, under
-  its 45-minute limit). Its run of 2026-12-22 at commit
+  took 28 min 31 s on a clean clone at commit `8460212`, beside a whole-design synthesis and a
+  gate-level run, under its 45-minute limit). Its run of 2026-12-22 at commit
   `9a8f000` passed. Every variant that compiles RTL passed, or missed only its listed targets,
   and wrote its database, and every cover bin that no test hits is listed with its reason. The reachable holes
   (`alr_chroma_out` lines 82 and 85 to 87, whose reachability has not been worked out, and
