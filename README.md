@@ -151,7 +151,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,771,542 cells, 108 macros | +69.9 ps, in `alr_rec` | `make synth` |
+| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,779,470 cells, 108 macros | -17.5 ps, in `alr_cabac` (missed on 5 endpoints) | `make synth` |
 | `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
@@ -216,6 +216,14 @@ its reason.
   clocked cycle of the coder takes a transfer from `alr_se` or moves work through the stages, so
   gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by less
   than one point and was not kept.
+- The whole design misses the 533 MHz period by up to 17.5 ps on 5 endpoints of `alr_cabac`
+  (`make synth`, commit `39c9f2b`, see `doc/timing.rst`, Whole design). They run from the count
+  register of the regular group FIFO through the flag that tells a group offered to the empty
+  FIFO from the FIFO head, and the lane select it drives, into the stage 1 window. The select
+  came with the removal of the front's output register, which cut a clocked cycle from every
+  macroblock that reaches the coder alone. `make synth SYN_UNIT=cabac` of the same RTL meets the
+  period (+59.6 ps), so only the whole-design run shows this path. A registered copy of that
+  flag, which takes the count compare off the path, has not been made or timed.
 - `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
   its plan, because it waits for the coder's verdict after every macroblock that could be
   withdrawn.
