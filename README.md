@@ -237,7 +237,11 @@ its reason.
   and packer, which the real stages exceed, so that the whole coder ends every slice is argued,
   not proved. The tighter bound of 34 cycles to the merge (`open/cabac_join` `front_bound`) is
   undecided. Aborts and I_PCM samples, which a 12-bin slice never has, are left out of part b,
-  and the context initialization is covered by simulation only. A Verilator run of the miter
+  and the context initialization is covered by simulation only. The stand-in of the low update
+  in `cabac_join` keeps two fixed stages and never passes a segment without addends on from the
+  reduce stage, so the join proof does not cover that path. `cabac_low` proves it against the
+  segment's addends, and the unit's assertions compare it with the bin-serial update in every
+  simulation. A Verilator run of the miter
   harness on 4,000 random slices (`cabac_miter.default`) matches. `cabac_join` takes 7 min 29 s
   of wall time with `sby -j 3` at a load average of 10 to 13, of which `hold_rank` takes 6 to 7
   minutes.
