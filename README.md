@@ -3,7 +3,8 @@
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
 frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second for
 frames of at most 146 bins per macroblock on average (see Measured results), on one 533 MHz
-clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
+clock on ASAP7 (the present whole-design synthesis misses that period by 17.5 ps, see Known
+issues), and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
 the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
 one level interrupt. Its decision and entropy-coding
 algorithms follow the 4320p60 H.264/AVC intra-frame encoder chip paper (sections II and III):
