@@ -48,13 +48,17 @@ hold (0, 0). The file list of the range coder alone is ``rtl/cabac/hpc.f``.
 Input channels
 ~~~~~~~~~~~~~~
 
-Each channel has its own FIFO of whole transfers, so ``alr_se`` can burst while the coder
-works. The regular FIFO holds 8 groups of up to 4 entries and the bypass FIFO 8 groups of up
-to 8 bins. A group that arrives while the regular FIFO is empty is also the head group in its
-own cycle, and it is written only when the front leaves part of it. ``alr_cabac_front`` takes
-the entries of the head group from its current index up to the next slice token, at most 4,
-and offers them to stage 1 in the same cycle, which reads their contexts at once. A run also
-ends after the bin that closes a macroblock (``mb_end``). A slice
+Each channel buffers whole transfers, so ``alr_se`` can burst while the coder works. The
+regular channel holds 8 groups of up to 4 entries, one in the head register of
+``alr_cabac_front`` and 7 in the regular FIFO behind it, and the bypass FIFO holds 8 groups of
+up to 8 bins. The head register holds the group in use, shifted so that its next entry is in
+lane 0. While it is empty, the front works on the group that ``alr_se`` offers in that cycle and
+keeps what it leaves of it. Once the head group is used up, the head register loads the FIFO
+head or, with the FIFO empty, the offered group. A group is written to the FIFO only while the
+head register holds another. The front takes the entries from lane 0 up to the next slice token, at most 4, and
+offers them to stage 1 in the same cycle, which reads their contexts at once. Both sources of
+the lanes are registers, so only one select lies in front of the context read. A run also ends
+after the bin that closes a macroblock (``mb_end``). A slice
 start, slice end or ``REG_PCM`` entry is passed on as a token only once the bins before it have
 left stage 2, so it enters the FIFO towards stage 3 in bin order. A slice start also starts the
 context initialization.
@@ -333,7 +337,8 @@ counts one descriptor too many in the cycle of an abort and never one too few.
 ====================== ======= ============ ===================================================
 Storage                Depth   Width (bits) Reason
 ====================== ======= ============ ===================================================
-Regular group FIFO     8       187          Absorbs bursts of ``alr_se``
+Front head register    1       187          Group in use, shifted to lane 0
+Regular group FIFO     7       187          Absorbs bursts of ``alr_se``
 Bypass group FIFO      8       12           Absorbs bursts of ``alr_se``
 Stage 2 result FIFO    2       156          Registered ready towards stage 2
 Bypass buffer          16      1            A group can be added while 8 bins are taken
@@ -538,29 +543,30 @@ prints, from the run made on the present RTL.
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Stage 2 range register and results            ``u_hpc.u_range``           +241.0 ps
-Stage 1 window                                ``u_hpc.u_window``          +59.6 ps
-Context memory and its snapshot               ``u_hpc.u_ctx``             +352.6 ps
-Front                                         ``u_front``                 +923.4 ps
-Bypass merge                                  ``u_merge``                 +116.5 ps
+Stage 2 range register and results            ``u_hpc.u_range``           +144.9 ps
+Stage 1 window                                ``u_hpc.u_window``          +40.7 ps
+Context memory and its snapshot               ``u_hpc.u_ctx``             +315.8 ps
+Front                                         ``u_front``                 +683.1 ps
+Bypass merge                                  ``u_merge``                 +224.8 ps
 Low update, reduction and update              ``u_low``                   +399.9 ps
 Emit stage, limit counts and verdict          ``u_emit``                  +217.8 ps
-Bit packer and marks                          ``u_pack``                  +362.2 ps
-Output hold and output FIFO                   ``u_hold``                  +481.6 ps
-Descriptor FIFO                               ``u_desc_fifo``             +318.4 ps
-Regular group FIFO                            ``u_reg_fifo``              +641.1 ps
-Item register, other FIFOs, control, ports    ``alr_cabac``               +170.0 ps
-Worst, output ports included                                              +59.6 ps
+Bit packer and marks                          ``u_pack``                  +424.9 ps
+Output hold and output FIFO                   ``u_hold``                  +459.2 ps
+Descriptor FIFO                               ``u_desc_fifo``             +370.1 ps
+Regular group FIFO                            ``u_reg_fifo``              +557.0 ps
+Item register, other FIFOs, control, ports    ``alr_cabac``               +194.2 ps
+Worst, output ports included                                              +40.7 ps
 ============================================= =========================== ===============
 
-The timing target is met with no failing endpoint. The netlist has 150,657 cells and
-21,298 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
-from the entries of the regular input port, which a group offered to the empty FIFO passes
-straight to the front, through the context read into the stage 1 window. The front takes such a
-group past its rotation and its count past the subtract of the FIFO index, which is always 0
-then, to keep this path short. The worst path outside ``alr_cabac_hpc`` runs from the count of
-the coded FIFO into the bypass merge (+116.5 ps), and the emit stage's worst path starts at the
-reduce stage of the low update, from which a segment without addends is joined (+217.8 ps).
+The timing target is met with no failing endpoint. The netlist has 151,511 cells and
+21,391 um2, and the hold RAM maps onto eight ``fakeram7_256x32`` macros. The worst path runs
+from the entries of the regular input port, which the front uses while its head register is
+empty, through the lane select and the context read into the stage 1 window. An OpenSTA query
+of the same netlist with the input ports left out gives +245.0 ps as the worst path from a
+register into the window, from the valid flag of the head register, which drives the lane
+select. The worst path outside ``alr_cabac_hpc`` runs from the packer's start flag to ``o_busy``
+(+194.2 ps), and the emit stage's worst path starts at the reduce stage of the low update, from
+which a segment without addends is joined (+217.8 ps).
 Earlier runs missed on two paths, both fixed in the RTL:
 
 * The enable of the hold RAM missed by 161.1 ps on a path from the descriptor FIFO through the

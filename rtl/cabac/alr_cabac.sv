@@ -50,14 +50,14 @@ module alr_cabac
   logic        [            REG_LANE_CNT_W-1:0] reg_fifo_head_count;
   reg_entry_t  [                 REG_LANES-1:0] reg_fifo_head_entries;
   logic                                         reg_offer;
-  logic                                         reg_through;
-  logic                                         reg_head_valid;
+  logic                                         reg_take;
   logic                                         reg_pop;
+  logic                                         reg_holding;
   logic                                         byp_head_valid;
   logic                                         byp_pop;
   logic        [            BYP_LANE_CNT_W-1:0] byp_head_count;
   logic        [                 BYP_LANES-1:0] byp_head_bins;
-  logic        [  $clog2(REG_FIFO_DEPTH+1)-1:0] reg_fifo_count;
+  logic        [    $clog2(REG_FIFO_DEPTH)-1:0] reg_fifo_count;
   logic        [  $clog2(BYP_FIFO_DEPTH+1)-1:0] byp_fifo_count;
 
   // stages 1 and 2
@@ -141,7 +141,7 @@ module alr_cabac
 
   alr_fifo #(
       .WIDTH(REG_GROUP_W),
-      .DEPTH(REG_FIFO_DEPTH)
+      .DEPTH(REG_FIFO_DEPTH - 1)
   ) u_reg_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -150,17 +150,15 @@ module alr_cabac
       .o_ready(reg_fifo_ready),
       .i_data ({i_reg_count, i_reg_entries}),
       .o_valid(reg_fifo_valid),
-      .i_ready(reg_pop && !reg_through),
+      .i_ready(reg_pop),
       .o_data ({reg_fifo_head_count, reg_fifo_head_entries}),
       .o_count(reg_fifo_count)
   );
 
-  // A group offered to an empty FIFO is loaded by the front in the same cycle. What the front
-  // leaves of it is written, so the FIFO head is again the group in use.
-  assign reg_offer      = i_reg_valid && !blocked;
-  assign reg_through    = !reg_fifo_valid;
-  assign reg_fifo_push  = reg_offer && !(reg_through && reg_pop);
-  assign reg_head_valid = reg_fifo_valid || reg_offer;
+  // The front holds the group in use in its head register, which is one of the REG_FIFO_DEPTH
+  // places. A group goes into the FIFO only while the front keeps another.
+  assign reg_offer     = i_reg_valid && !blocked;
+  assign reg_fifo_push = reg_offer && !reg_take;
 
   alr_fifo #(
       .WIDTH(BYP_GROUP_W),
@@ -185,28 +183,30 @@ module alr_cabac
   assign o_byp_ready = byp_fifo_ready && !blocked;
 
   alr_cabac_front u_front (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_flush            (i_flush || restore),
-      .i_reg_valid        (reg_head_valid),
-      .o_reg_pop          (reg_pop),
-      .i_reg_count        (reg_fifo_head_count),
-      .i_reg_entries      (reg_fifo_head_entries),
-      .i_reg_through      (reg_through),
-      .i_reg_offered_count(i_reg_count),
-      .i_reg_offered      (i_reg_entries),
-      .o_token_pcm        (token_pcm),
-      .o_token_pcm_last   (token_pcm_last),
-      .o_bin_valid        (bin_valid),
-      .i_bin_ready        (bin_ready),
-      .o_bin_count        (bin_count),
-      .o_bins             (lane_bins),
-      .o_bins_waited      (bins_waited),
-      .o_token_valid      (token_valid),
-      .i_token_ready      (token_ready),
-      .o_token_kind       (token_kind),
-      .o_token_slice      (token_slice),
-      .o_busy             (front_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush || restore),
+      .i_offer_valid   (reg_offer),
+      .o_offer_take    (reg_take),
+      .i_offer_count   (i_reg_count),
+      .i_offer_entries (i_reg_entries),
+      .i_fifo_valid    (reg_fifo_valid),
+      .o_fifo_pop      (reg_pop),
+      .i_fifo_count    (reg_fifo_head_count),
+      .i_fifo_entries  (reg_fifo_head_entries),
+      .o_token_pcm     (token_pcm),
+      .o_token_pcm_last(token_pcm_last),
+      .o_bin_valid     (bin_valid),
+      .i_bin_ready     (bin_ready),
+      .o_bin_count     (bin_count),
+      .o_bins          (lane_bins),
+      .o_bins_waited   (bins_waited),
+      .o_token_valid   (token_valid),
+      .i_token_ready   (token_ready),
+      .o_token_kind    (token_kind),
+      .o_token_slice   (token_slice),
+      .o_holding       (reg_holding),
+      .o_busy          (front_busy)
   );
 
   // a slice token waits until the range coder is empty, so it stays in bin order
@@ -460,7 +460,7 @@ module alr_cabac
       .o_busy      (hold_busy)
   );
 
-  assign o_idle = (reg_fifo_count == '0) && (byp_fifo_count == '0) && hpc_idle
+  assign o_idle = !reg_holding && (byp_fifo_count == '0) && hpc_idle
       && (coded_count == '0) && merge_idle && (low_in_flight == '0) && !desc_push && !desc_valid
       && !pack_busy && !item_valid_r && hold_idle && !o_bits_valid && !restore && !recover_r;
 
@@ -476,13 +476,13 @@ module alr_cabac
 `ifndef SYNTHESIS
   a_reg_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_reg_valid && o_reg_ready |-> reg_fifo_push || (reg_through && reg_pop))
-  else $error("regular group neither written nor loaded");
+    i_reg_valid && o_reg_ready |-> reg_fifo_push || reg_take)
+  else $error("regular group neither written nor taken");
 
-  a_reg_through_empty :
+  a_reg_take_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    reg_through && reg_pop |-> reg_fifo_count == '0 && !reg_fifo_push)
-  else $error("regular group loaded past a FIFO that holds groups");
+    reg_take |-> (reg_fifo_count == '0) && !reg_pop)
+  else $error("regular group taken past a FIFO that holds groups");
 
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) desc_push |-> desc_ready)

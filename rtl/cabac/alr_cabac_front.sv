@@ -7,13 +7,15 @@ module alr_cabac_front
     input logic i_rst_n,
     input logic i_flush,
 
-    input  logic                            i_reg_valid,
-    output logic                            o_reg_pop,
-    input  logic       [REG_LANE_CNT_W-1:0] i_reg_count,
-    input  reg_entry_t [     REG_LANES-1:0] i_reg_entries,
-    input  logic                            i_reg_through,
-    input  logic       [REG_LANE_CNT_W-1:0] i_reg_offered_count,
-    input  reg_entry_t [     REG_LANES-1:0] i_reg_offered,
+    input  logic                            i_offer_valid,
+    output logic                            o_offer_take,
+    input  logic       [REG_LANE_CNT_W-1:0] i_offer_count,
+    input  reg_entry_t [     REG_LANES-1:0] i_offer_entries,
+
+    input  logic                            i_fifo_valid,
+    output logic                            o_fifo_pop,
+    input  logic       [REG_LANE_CNT_W-1:0] i_fifo_count,
+    input  reg_entry_t [     REG_LANES-1:0] i_fifo_entries,
 
     output logic                          o_bin_valid,
     input  logic                          i_bin_ready,
@@ -28,30 +30,39 @@ module alr_cabac_front
     output logic        [PIX_W-1:0] o_token_pcm,
     output logic                    o_token_pcm_last,
 
+    output logic o_holding,
     output logic o_busy
 );
 
-  localparam int unsigned INDEX_W = $clog2(REG_LANES);
+  // head group, shifted so that its next entry is lane 0
+  logic                            head_valid_r;
+  logic                            head_valid_nxt;
+  logic       [REG_LANE_CNT_W-1:0] head_count_r;
+  logic       [REG_LANE_CNT_W-1:0] head_count_nxt;
+  reg_entry_t [     REG_LANES-1:0] head_r;
+  reg_entry_t [     REG_LANES-1:0] head_nxt;
+  logic                            head_load;
 
-  logic       [       INDEX_W-1:0] index_r;
-  logic       [       INDEX_W-1:0] index_nxt;
-
+  logic                            group_valid;
   reg_entry_t [     REG_LANES-1:0] lanes;
+  reg_entry_t [     REG_LANES-1:0] shifted;
   logic       [     REG_LANES-1:0] lane_bin;
   logic       [REG_LANE_CNT_W-1:0] remaining;
   logic       [REG_LANE_CNT_W-1:0] run;
+  logic       [REG_LANE_CNT_W-1:0] used;
+  logic       [REG_LANE_CNT_W-1:0] left;
+  logic                            finished;
   logic                            head_token;
   logic                            load;
   logic                            take_token;
 
-  // Entries from the current index on. A group offered straight from the input is at index 0,
-  // so it skips the rotation and the count subtract, which keeps the context read from the input
-  // port short.
+  // The lanes come from the head register, or from the offered group while the head is empty.
+  // Both are registers, so the context read of stage 1 follows a single select.
   always_comb begin
-    remaining = i_reg_through ? i_reg_offered_count : i_reg_count - REG_LANE_CNT_W'(index_r);
+    group_valid = head_valid_r || i_offer_valid;
+    remaining   = head_valid_r ? head_count_r : i_offer_count;
+    lanes       = head_valid_r ? head_r : i_offer_entries;
     for (int lane = 0; lane < REG_LANES; lane++) begin
-      lanes[lane] = i_reg_through ? i_reg_offered[lane]
-                                  : i_reg_entries[(32'(index_r)+lane)%REG_LANES];
       lane_bin[lane] = (lane < 32'(remaining)) && (lanes[lane].kind inside {REG_BIN, REG_TERMINATE});
     end
   end
@@ -81,31 +92,73 @@ module alr_cabac_front
     end
   end
 
-  // The bins go to the range coder's window in the cycle they reach the head, without a
-  // register, so that the window reads their contexts at once. A token leaves only once the
-  // bins before it have gone into the range coder.
-  assign head_token  = i_reg_valid && !lane_bin[0];
-  assign o_bin_valid = i_reg_valid && lane_bin[0];
+  // The bins go to the range coder's window in the cycle they reach the head, so that the window
+  // reads their contexts at once. A token leaves only once the bins before it have gone into the
+  // range coder.
+  assign head_token  = group_valid && !lane_bin[0];
+  assign o_bin_valid = group_valid && lane_bin[0];
   assign load        = o_bin_valid && i_bin_ready;
   assign take_token  = head_token && i_token_ready;
+  assign used        = load ? run : REG_LANE_CNT_W'(take_token);
+  assign left        = remaining - used;
+  assign finished    = (used != '0) && (left == '0);
 
   always_comb begin
-    index_nxt = index_r;
-    o_reg_pop = 1'b0;
-    if (load) begin
-      o_reg_pop = (run == remaining);
-      index_nxt = o_reg_pop ? '0 : index_r + INDEX_W'(run);
-    end else if (take_token) begin
-      o_reg_pop = (remaining == REG_LANE_CNT_W'(1));
-      index_nxt = o_reg_pop ? '0 : index_r + 1'b1;
+    shifted = '0;
+    for (int lane = 0; lane < REG_LANES; lane++) begin
+      if (lane + 32'(used) < REG_LANES) begin
+        shifted[lane] = lanes[lane+32'(used)];
+      end
+    end
+  end
+
+  // head update
+  always_comb begin
+    head_valid_nxt = head_valid_r;
+    head_count_nxt = head_count_r;
+    head_nxt       = head_r;
+    o_offer_take   = 1'b0;
+    o_fifo_pop     = 1'b0;
+    if (!head_valid_r) begin
+      o_offer_take = i_offer_valid;
+      if (i_offer_valid && !finished) begin
+        head_valid_nxt = 1'b1;
+        head_count_nxt = left;
+        head_nxt       = shifted;
+      end
+    end else if (finished) begin
+      if (i_fifo_valid) begin
+        o_fifo_pop     = 1'b1;
+        head_count_nxt = i_fifo_count;
+        head_nxt       = i_fifo_entries;
+      end else if (i_offer_valid) begin
+        o_offer_take   = 1'b1;
+        head_count_nxt = i_offer_count;
+        head_nxt       = i_offer_entries;
+      end else begin
+        head_valid_nxt = 1'b0;
+      end
+    end else if (used != '0) begin
+      head_count_nxt = left;
+      head_nxt       = shifted;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      index_r <= '0;
+      head_valid_r <= 1'b0;
+      head_count_r <= '0;
     end else begin
-      index_r <= index_nxt;
+      head_valid_r <= head_valid_nxt;
+      head_count_r <= head_count_nxt;
+    end
+  end
+
+  assign head_load = head_valid_nxt && (o_offer_take || o_fifo_pop || (used != '0));
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= head_nxt;
     end
   end
 
@@ -123,29 +176,33 @@ module alr_cabac_front
       default:         o_token_kind = SEG_END;
     endcase
   end
-  assign o_busy = load || take_token;
+  assign o_holding = head_valid_r;
+  assign o_busy    = load || take_token;
 
 `ifndef SYNTHESIS
-  a_reg_count :
+  a_offer_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_valid && !i_reg_through |-> (i_reg_count != '0) && (32'(i_reg_count) <= REG_LANES))
-  else $error("regular group count %0d out of range", i_reg_count);
+    i_offer_valid |-> (i_offer_count != '0) && (32'(i_offer_count) <= REG_LANES))
+  else $error("offered group count %0d out of range", i_offer_count);
 
-  a_offered_count :
+  a_fifo_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_valid && i_reg_through |-> (i_reg_offered_count != '0)
-        && (32'(i_reg_offered_count) <= REG_LANES))
-  else $error("offered group count %0d out of range", i_reg_offered_count);
+    i_fifo_valid |-> (i_fifo_count != '0) && (32'(i_fifo_count) <= REG_LANES))
+  else $error("regular group count %0d out of range", i_fifo_count);
 
-  a_index_in_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_reg_valid && !i_reg_through |-> REG_LANE_CNT_W'(index_r) < i_reg_count)
-  else $error("group index %0d beyond its count", index_r);
+  a_head_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r |-> (head_count_r != '0) && (32'(head_count_r) <= REG_LANES))
+  else $error("head group count %0d out of range", head_count_r);
 
-  a_through_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_reg_valid && i_reg_through |-> index_r == '0)
-  else $error("offered group loaded at index %0d", index_r);
+  // groups wait in the FIFO only behind the head
+  a_fifo_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_fifo_valid |-> head_valid_r)
+  else $error("regular group in the FIFO without a head group");
+
+  a_used_in_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) used <= remaining)
+  else $error("%0d entries taken of %0d", used, remaining);
 `endif
 
 endmodule
