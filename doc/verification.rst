@@ -1122,6 +1122,43 @@ in use with some not committed. The variant fails when either count is 0. In the
 words committed. On a copy of the tree with the hold of the earlier pointers, one bit narrower,
 the variant stopped at the watchdog (3,000,000 cycles) with one of its five complete slices out.
 
+Head register of the front
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The module ``tb_cabac_front_cover`` is bound into ``alr_cabac_front`` and counts the cycles of
+each step of the head register, and the entries into a full regular FIFO. The fill of the FIFO
+is read from ``alr_cabac``, where the FIFO is placed beside the front. With ``+front_cover`` a
+variant fails when any count is 0, except the counts it names with ``+front_skip_NAME``. Every
+variant sets ``+front_cover``. Only ``stall`` and ``short`` name one count
+(``+front_skip_head_offer_load``), because with their seeds the head never finishes in the cycle
+in which a group is offered to an empty FIFO.
+
+==================== ======================================================== ==============
+Count                Step                                                     Lowest count
+==================== ======================================================== ==============
+``offer_finished``   Head empty, the offered group used whole in its own      2 (``short``)
+                     cycle
+``offer_kept_part``  Head empty, the offered group used in part and the rest  1 (``short``)
+                     kept in the head
+``offer_kept_whole`` Head empty, a bin in lane 0 of the offered group and     1 (``short``)
+                     stage 1 not ready, so the group is kept whole
+``head_fifo_load``   Head group finished and the FIFO head loaded             1,512
+                                                                              (``nobypass``)
+``head_offer_load``  Head group finished with the FIFO empty, and the         1 (``stream``,
+                     offered group loaded                                     ``slow``)
+``head_emptied``     Head group finished with nothing to load                 1 (``short``)
+``head_shifted``     Head group used in part and shifted                      470 (``short``)
+``token_head``       Slice start, slice end or I_PCM token taken from lane 0  771 (``short``)
+                     of the head
+``token_offer``      The same from lane 0 of an offered group                 1 (``short``)
+``fifo_full``        Regular FIFO full (``REG_FIFO_DEPTH`` - 1 groups) while  221 (``short``)
+                     the head holds a group
+==================== ======================================================== ==============
+
+The lowest count is taken over the variants that require it, in the last run of the coder unit
+test. A group whose lane 0 holds a token that the coder cannot yet take is also kept whole, but
+it is not counted as ``offer_kept_whole``.
+
 Cover points
 ------------
 
@@ -1228,6 +1265,10 @@ that covers it. Unit tests are named by their folder in ``dv/unit/``.
      - ``cabac.hold_full``, ``top.write_stall`` for the fill reachable at the top level
      - Counts of ``tb_cabac_hold_cover``, byte and mark checks against the C coder, stream and
        decoding checks
+   * - Every step of the head register of the regular front, and the regular FIFO full behind
+       it
+     - every ``cabac`` variant
+     - Counts of ``tb_cabac_front_cover`` (``+front_cover``)
    * - Fourth candidate winning on consecutive blocks
      - ``top.basic`` (single, job ``fourth``)
      - Requirement ``fourth:3`` and the stream check
@@ -1674,8 +1715,9 @@ that the data does not enter it.
    * - ``front``
      - ``fv_cabac_join_front`` feeds a slice of 1 to 12 bins of any mix, formed in the first
        cycle, in groups of any size. Every item between the feed and the merge (coded FIFO, result
-       register and queue of the stand-in, regular FIFO from the front's index on) is the entry of
-       the slice at its place, and the bypass FIFO holds the next bypass bins.
+       register and queue of the stand-in, the front's head register and the regular FIFO behind
+       it) is the entry of the slice at its place, the FIFO holds groups only while the head
+       register holds one, and the bypass FIFO holds the next bypass bins.
    * - ``front_count``
      - ``fv_cabac_join_front`` with counts only. The harness counts the entries that have passed
        each edge between stages, and the difference of two neighboring counts equals what the
@@ -1711,7 +1753,8 @@ that the data does not enter it.
        slice end has left and the coder is idle, which bounds the slice at 308 cycles with up to
        4 stall cycles.
 
-The harnesses build ``alr_cabac`` with 8 contexts, input FIFOs of depth 2, a descriptor FIFO of
+The harnesses build ``alr_cabac`` with 8 contexts, room for 2 groups on each channel (on the
+regular channel the front's head register and a FIFO of one group), a descriptor FIFO of
 depth 4 and a hold of 4 words (16 words in ``hold_facts`` and ``hold_rank``), so that full FIFOs
 and a full hold are reached in few cycles.
 Without the rank tasks the whole job passed in 2 min 14 s of wall time and 2 min 59 s of process
@@ -1721,10 +1764,11 @@ process time with three solver processes (``sby -j 3``), at a load average betwe
 which ``hold_rank`` took 243 s. With ``front_count``, ``front_move`` and ``front_rank`` alone
 added it passed in 4 min 39 s of wall time with ``sby -j 3`` at a load average between 17 and
 19, and those three tasks took 73 s, 69 s and 142 s of process time. In its present form, with
-the 16-word hold, the further steps of the packer stand-in and ``hold_facts``, the whole job
-passed in 7 min 29 s of wall time and 12 min 6 s of process time with ``sby -j 3`` at a load
-average between 10 and 13. ``hold_rank`` set the wall time, at 448 s, and ``hold_facts`` took
-263 s. Run alone, ``hold_rank`` took 359 s, and 429 s before its invariants were moved to
+the 16-word hold, the further steps of the packer stand-in, ``hold_facts`` and the head register
+of the front, the whole job passed in 4 min 52 s of wall time and 8 min 28 s of process time
+with two solver processes (``MAKEFLAGS=-j2``) at a load average between 3 and 5. ``hold_rank``
+set the wall time, at 290 s, and ``hold_facts`` ended at 217 s. Before the head register, run
+alone, ``hold_rank`` took 359 s, and 429 s before its invariants were moved to
 ``hold_facts``. ``make formal`` starts every task of the job at once. Copies of the RTL
 with the token rule without the range coder's idle flag, with the credit compare ``<=`` in place
 of ``<``, and with the hold's direct path taken while the RAM holds words each fail their task.
@@ -1741,13 +1785,13 @@ proved in ``make formal`` from the two channels to the merge (``front_rank``), t
 to the output (``hold_rank``). How these meet is described under Composition for 12 bins.
 
 Progress up to the merge is proved by induction of a rank. Each entry of the slice counts the
-stage it has reached (1 in the regular FIFO, 2 in the front, 3 in the queue and 4 in the result
-register of the stand-in, 5 in the coded FIFO, 6 taken by the merge), each bypass bin counts 1 in
-its FIFO and 2 once taken, and the start of the feed and the end of the context initialization
-count 1 each. Every cycle without a stall raises this rank until the slice is through, and the
-rank is at most 86 for 12 bins, so with up to 4 stall cycles the merge has the whole slice by
-cycle 93. "Through" counts entries and bypass bins only. That they are the slice's, in order and
-with their kinds, is the statement of ``front``.
+stage it has reached (1 in the front's head register or the regular FIFO, 2 in the front, 3 in
+the queue and 4 in the result register of the stand-in, 5 in the coded FIFO, 6 taken by the
+merge), each bypass bin counts 1 in its FIFO and 2 once taken, and the start of the feed and
+the end of the context initialization count 1 each. Every cycle without a stall raises this
+rank until the slice is through, and the rank is at most 86 for 12 bins, so with up to 4 stall
+cycles the merge has the whole slice by cycle 93. "Through" counts entries and bypass bins
+only. That they are the slice's, in order and with their kinds, is the statement of ``front``.
 
 The harness does not form the rank from what the FIFOs and registers hold. It counts the entries
 that have passed each edge between two stages, a slice token that skips the front and stage 1
@@ -1801,10 +1845,10 @@ The same                                                       smtbmc yices     
 The times are wall times of single tasks run three at a time beside other work, at a load
 average between 15 and 20 on the 8-core machine. The three tasks in their final form were also
 run once as a cover of the ``front_rank`` configuration with smtbmc yices, which reached the end
-of a 12-bin slice at step 10 under all the assumptions, so the assumptions are not vacuous. In a
-copy of ``alr_cabac_front`` in which the slice end token never leaves the regular FIFO,
+of a 12-bin slice at step 9 under all the assumptions, so the assumptions are not vacuous. In a
+copy of ``alr_cabac_front`` in which the slice end token never leaves the front,
 ``front_count`` still passes, ``front_move`` fails its induction, and a bounded check of the
-move to depth 30 (smtbmc yices) fails at step 9.
+move to depth 30 (smtbmc yices) fails at step 7.
 
 ``front_bound``, the bounded check of the deadline at 34 cycles (depth 36, abc bmc3), reached
 step 14 in about 5 minutes and was stopped. The same deadline as a proof with abc pdr had not
@@ -2126,6 +2170,10 @@ Row 36 follows its line in ``alr_cabac_low`` after the low update went from five
 two. The add of the low halves of the carry-save pair, whose width cast it turned from ``+`` to
 ``-``, is gone, and the same fault now turns the first ``+`` of the update stage's add, which
 forms the new low and the chunk from the pair, into ``-``.
+
+Row 77 follows its line in ``alr_cabac_front`` after the front got a head register. The pop
+of the head group after a token, which tested for one entry left, is gone, and its fault,
+``==`` and ``!=`` swapped, now sits on the test that the head group is finished.
 
 Rows 41 and 61 follow their lines in ``alr_nal_beat`` after the abort moved from the ready of the
 beat assembler to its take. Each keeps its fault, ``&&`` to ``||`` after the first term, on the

@@ -388,7 +388,7 @@ module fv_cabac_join_desc
           == (32'(u_core.u_desc_fifo.rd_ptr_r) + 32'(u_core.u_desc_fifo.count_r)) % 4);
 
       // the first half has nothing to do
-      assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
+      assert (!u_core.reg_holding && (u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
           && (u_core.coded_count == '0)
           && (u_core.u_hpc.fill_r == '0) && !u_core.u_hpc.out_valid_r && !u_core.u_hpc.init_r);
     end

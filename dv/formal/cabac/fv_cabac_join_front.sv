@@ -42,6 +42,7 @@ module fv_cabac_join_front
   localparam logic [1:0] BIN_TERMINATE = 2'd2;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned INDEX_W = 4;
+  localparam int unsigned REG_DEPTH = 2;
 
   logic first_r = 1'b1;
   logic started_r;
@@ -144,7 +145,7 @@ module fv_cabac_join_front
 
   alr_cabac #(
       .CONTEXTS       (8),
-      .REG_FIFO_DEPTH (2),
+      .REG_FIFO_DEPTH (REG_DEPTH),
       .BYP_FIFO_DEPTH (2),
       .DESC_FIFO_DEPTH(4),
       .HOLD_WORDS     (4)
@@ -242,8 +243,8 @@ module fv_cabac_join_front
 `ifndef JOIN_PROGRESS
   // Invariants for the induction. Every regular entry between the feed and the merge is the
   // entry of the slice at its place, oldest first: the coded FIFO, the result register and the
-  // queue of the stage 1 and 2 stand-in, and the groups of the regular FIFO from the front's
-  // index on. The bypass FIFO holds the next bypass bins.
+  // queue of the stage 1 and 2 stand-in, the front's head group and the groups of the regular
+  // FIFO behind it. The bypass FIFO holds the next bypass bins.
   logic [7:0] place;
   logic [7:0] taken_place;
   logic [7:0] byp_place;
@@ -330,15 +331,23 @@ module fv_cabac_join_front
       assert (!u_core.u_hpc.init_r || ((place == 8'd1) && (u_core.u_hpc.fill_r == '0)
                                                 && !u_core.u_hpc.out_valid_r));
 
-    // groups of the regular FIFO, the head one from the front's index on
-    for (int slot = 0; slot < 2; slot++) begin
-      if (slot < 32'(u_core.u_reg_fifo.count_r)) begin
-        {group_count, group} = u_core.u_reg_fifo.mem_r[(32'(u_core.u_reg_fifo.rd_ptr_r)+slot)%2];
-        if (rst_n) assert ((group_count != '0) && (32'(group_count) <= REG_LANES));
-        if (slot == 0) begin
-          if (rst_n) assert (REG_LANE_CNT_W'(u_core.u_front.index_r) < group_count);
-          place = place - 8'(u_core.u_front.index_r);
+    // head group of the front, then the groups of the regular FIFO
+    if (u_core.u_front.head_valid_r) begin
+      if (rst_n)
+        assert ((u_core.u_front.head_count_r != '0)
+                && (32'(u_core.u_front.head_count_r) <= REG_LANES));
+      for (int lane = 0; lane < REG_LANES; lane++) begin
+        if (lane < 32'(u_core.u_front.head_count_r)) begin
+          if (rst_n) assert (u_core.u_front.head_r[lane] == entries[4'(place+8'(lane))]);
         end
+      end
+      place = place + 8'(u_core.u_front.head_count_r);
+    end
+    for (int slot = 0; slot < REG_DEPTH - 1; slot++) begin
+      if (slot < 32'(u_core.u_reg_fifo.count_r)) begin
+        {group_count, group} =
+            u_core.u_reg_fifo.mem_r[(32'(u_core.u_reg_fifo.rd_ptr_r)+slot)%(REG_DEPTH-1)];
+        if (rst_n) assert ((group_count != '0) && (32'(group_count) <= REG_LANES));
         for (int lane = 0; lane < REG_LANES; lane++) begin
           if (lane < 32'(group_count)) begin
             if (rst_n) assert (group[lane] == entries[4'(place+8'(lane))]);
@@ -347,9 +356,7 @@ module fv_cabac_join_front
         place = place + 8'(group_count);
       end
     end
-    if ((u_core.u_reg_fifo.count_r == '0) && rst_n) begin
-      assert (u_core.u_front.index_r == '0);
-    end
+    if (rst_n) assert ((u_core.u_reg_fifo.count_r == '0) || u_core.u_front.head_valid_r);
 
     // bypass FIFO
     for (int slot = 0; slot < 2; slot++) begin
@@ -378,10 +385,11 @@ module fv_cabac_join_front
       assert (!u_feed.byp_holding_r || ((u_feed.byp_held_r != '0)
           && (32'(u_feed.byp_held_r) <= BYP_LANES)
           && (8'(u_feed.byp_held_r) <= 8'(bypass_total) - 8'(u_feed.byp_sent_r))));
-      assert (32'(u_core.u_reg_fifo.count_r) <= 2 && 32'(u_core.u_byp_fifo.count_r) <= 2
-          && 32'(u_core.u_coded_fifo.count_r) <= 2);
+      assert (32'(u_core.u_reg_fifo.count_r) <= REG_DEPTH - 1
+          && 32'(u_core.u_byp_fifo.count_r) <= 2 && 32'(u_core.u_coded_fifo.count_r) <= 2);
+      assert (32'(u_core.u_reg_fifo.rd_ptr_r) < REG_DEPTH - 1);
       assert (32'(u_core.u_reg_fifo.wr_ptr_r) == (32'(u_core.u_reg_fifo.rd_ptr_r)
-          + 32'(u_core.u_reg_fifo.count_r)) % 2);
+          + 32'(u_core.u_reg_fifo.count_r)) % (REG_DEPTH - 1));
       assert (32'(u_core.u_byp_fifo.wr_ptr_r) == (32'(u_core.u_byp_fifo.rd_ptr_r)
           + 32'(u_core.u_byp_fifo.count_r)) % 2);
       assert (32'(u_core.u_coded_fifo.wr_ptr_r) == (32'(u_core.u_coded_fifo.rd_ptr_r)
@@ -511,21 +519,26 @@ module fv_cabac_join_front
     reg_content   = '0;
     coded_content = '0;
     byp_content   = '0;
+    if (u_core.u_front.head_valid_r) begin
+      reg_content = 8'(u_core.u_front.head_count_r);
+      if (rst_n)
+        `rank_count(
+            (u_core.u_front.head_count_r != '0) && (32'(u_core.u_front.head_count_r) <= REG_LANES));
+    end
+    for (int slot = 0; slot < REG_DEPTH - 1; slot++) begin
+      if (slot < 32'(u_core.u_reg_fifo.count_r)) begin
+        {group_count, group} =
+            u_core.u_reg_fifo.mem_r[(32'(u_core.u_reg_fifo.rd_ptr_r)+slot)%(REG_DEPTH-1)];
+        reg_content = reg_content + 8'(group_count);
+        if (rst_n) `rank_count((group_count != '0) && (32'(group_count) <= REG_LANES));
+      end
+    end
     for (int slot = 0; slot < 2; slot++) begin
       if ((slot < 32'(u_core.u_coded_fifo.count_r)) && ((slot != 0) || !u_core.head_taken_r)) begin
         held          = u_core.u_coded_fifo.mem_r[(32'(u_core.u_coded_fifo.rd_ptr_r)+slot)%2];
         size          = (held.kind == SEG_BINS) ? 8'(held.count) : 8'd1;
         coded_content = coded_content + size;
         if (rst_n) `rank_count((size != '0) && (size <= 8'(REG_LANES)));
-      end
-      if (slot < 32'(u_core.u_reg_fifo.count_r)) begin
-        {group_count, group} = u_core.u_reg_fifo.mem_r[(32'(u_core.u_reg_fifo.rd_ptr_r)+slot)%2];
-        reg_content = reg_content + 8'(group_count)
-            - ((slot == 0) ? 8'(u_core.u_front.index_r) : 8'd0);
-        if (rst_n) `rank_count((group_count != '0) && (32'(group_count) <= REG_LANES));
-        if (rst_n && (slot == 0)) begin
-          `rank_count(REG_LANE_CNT_W'(u_core.u_front.index_r) < group_count);
-        end
       end
       if (slot < 32'(u_core.u_byp_fifo.count_r)) begin
         {byp_count_held, byp_bins_held} =
@@ -570,18 +583,19 @@ module fv_cabac_join_front
           started_r || ((u_feed.sent_r == '0) && (u_feed.byp_sent_r == '0)
           && !u_feed.holding_r && !u_feed.byp_holding_r));
       `rank_count(
-          32'(u_core.u_reg_fifo.count_r) <= 2 && 32'(u_core.u_byp_fifo.count_r) <= 2
+          32'(u_core.u_reg_fifo.count_r) <= REG_DEPTH - 1 && 32'(u_core.u_byp_fifo.count_r) <= 2
           && 32'(u_core.u_coded_fifo.count_r) <= 2);
+      `rank_count(32'(u_core.u_reg_fifo.rd_ptr_r) < REG_DEPTH - 1);
       `rank_count(
           32'(u_core.u_reg_fifo.wr_ptr_r) == (32'(u_core.u_reg_fifo.rd_ptr_r)
-          + 32'(u_core.u_reg_fifo.count_r)) % 2);
+          + 32'(u_core.u_reg_fifo.count_r)) % (REG_DEPTH - 1));
       `rank_count(
           32'(u_core.u_byp_fifo.wr_ptr_r) == (32'(u_core.u_byp_fifo.rd_ptr_r)
           + 32'(u_core.u_byp_fifo.count_r)) % 2);
       `rank_count(
           32'(u_core.u_coded_fifo.wr_ptr_r) == (32'(u_core.u_coded_fifo.rd_ptr_r)
           + 32'(u_core.u_coded_fifo.count_r)) % 2);
-      `rank_count((u_core.u_reg_fifo.count_r != '0) || (u_core.u_front.index_r == '0));
+      `rank_count((u_core.u_reg_fifo.count_r == '0) || u_core.u_front.head_valid_r);
       `rank_count(!u_core.head_taken_r || (u_core.u_coded_fifo.count_r == 1));
       `rank_count(!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
     end
@@ -666,8 +680,9 @@ module fv_cabac_join_front
 `ifndef JOIN_SAFETY
       if (32'(cycle_r) >= DEADLINE) begin
         assert (closed_r && (bypass_r == bypass_total));
-        assert ((u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0) && !u_core.bin_valid
-                && u_core.hpc_idle && (u_core.coded_count == '0));
+        assert (!u_core.reg_holding && (u_core.reg_fifo_count == '0)
+                && (u_core.byp_fifo_count == '0) && !u_core.bin_valid && u_core.hpc_idle
+                && (u_core.coded_count == '0));
       end
 `endif
     end

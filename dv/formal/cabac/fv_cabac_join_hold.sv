@@ -259,7 +259,7 @@ module fv_cabac_join_hold
       `HOLD_FACT(!u_core.recover_r && !u_core.pcm_open_r && !u_core.pcm_commit_r);
       // the first half has nothing to do
       `HOLD_FACT(
-          (u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
+          !u_core.reg_holding && (u_core.reg_fifo_count == '0) && (u_core.byp_fifo_count == '0)
           && (u_core.coded_count == '0)
           && (u_core.u_hpc.fill_r == '0) && !u_core.u_hpc.out_valid_r && !u_core.u_hpc.init_r);
       `HOLD_FACT(32'(side) == 32'(u_core.u_hold.u_side_fifo.count_r));

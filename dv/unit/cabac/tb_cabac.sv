@@ -1006,6 +1006,58 @@ module tb_cabac;
     if (open == 0) fail("the hold was never full with words not committed");
   endtask
 
+  // A variant that sets front_cover requires every step of the head register, except the ones
+  // it names in front_skip_NAME because its own seed does not reach them.
+  function automatic bit front_required(string name);
+    return $test$plusargs("front_cover") && !$test$plusargs({"front_skip_", name});
+  endfunction
+
+  // every step of the front's head register
+  task automatic check_front_cover();
+    int unsigned offer_finished = u_dut.u_front.u_front_cover.offer_finished_count;
+    int unsigned offer_kept_part = u_dut.u_front.u_front_cover.offer_kept_part_count;
+    int unsigned offer_kept_whole = u_dut.u_front.u_front_cover.offer_kept_whole_count;
+    int unsigned head_fifo_load = u_dut.u_front.u_front_cover.head_fifo_load_count;
+    int unsigned head_offer_load = u_dut.u_front.u_front_cover.head_offer_load_count;
+    int unsigned head_emptied = u_dut.u_front.u_front_cover.head_emptied_count;
+    int unsigned head_shifted = u_dut.u_front.u_front_cover.head_shifted_count;
+    int unsigned token_head = u_dut.u_front.u_front_cover.token_head_count;
+    int unsigned token_offer = u_dut.u_front.u_front_cover.token_offer_count;
+    int unsigned fifo_full = u_dut.u_front.u_front_cover.fifo_full_count;
+    $display("%0d offered groups finished in their own cycle, %0d kept in part, %0d kept whole",
+             offer_finished, offer_kept_part, offer_kept_whole);
+    $display(
+        "head group finished %0d times with a FIFO load, %0d with an offered load, %0d with nothing to load, and shifted %0d times",
+        head_fifo_load, head_offer_load, head_emptied, head_shifted);
+    $display(
+        "%0d tokens taken from the head and %0d from an offered group, regular FIFO full %0d times behind a head group, at most %0d groups queued",
+        token_head, token_offer, fifo_full, u_dut.u_front.u_front_cover.most_queued);
+    if (front_required("offer_finished") && offer_finished == 0) begin
+      fail("no offered group finished in its own cycle");
+    end
+    if (front_required("offer_kept_part") && offer_kept_part == 0) begin
+      fail("no offered group kept in part");
+    end
+    if (front_required("offer_kept_whole") && offer_kept_whole == 0) begin
+      fail("no offered group kept whole behind stage 1");
+    end
+    if (front_required("head_fifo_load") && head_fifo_load == 0) begin
+      fail("the head never loaded from the FIFO");
+    end
+    if (front_required("head_offer_load") && head_offer_load == 0) begin
+      fail("the head never loaded an offered group");
+    end
+    if (front_required("head_emptied") && head_emptied == 0) fail("the head never emptied");
+    if (front_required("head_shifted") && head_shifted == 0) fail("the head was never shifted");
+    if (front_required("token_head") && token_head == 0) fail("no token taken from the head");
+    if (front_required("token_offer") && token_offer == 0) begin
+      fail("no token taken from an offered group");
+    end
+    if (front_required("fifo_full") && fifo_full == 0) begin
+      fail("the regular FIFO was never full behind a head group");
+    end
+  endtask
+
   initial begin
     string dir;
     if (!$value$plusargs("build=%s", dir)) dir = ".";
@@ -1050,6 +1102,7 @@ module tb_cabac;
            ));
     end
     if ($test$plusargs("hold_full")) check_hold_cover();
+    check_front_cover();
     if (pause_percent != 0) begin
       $display(
           "%0d pauses after a macroblock, bit count and mark out within %0d idle output cycles",

@@ -110,3 +110,135 @@ bind alr_cabac_hold tb_cabac_hold_cover #(
     .i_commit_addr(commit_addr_r),
     .i_read_addr  (read_addr_r)
 );
+
+// steps of the regular front's head register
+module tb_cabac_front_cover
+  import alr_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_flush,
+    input logic                             i_head_valid,
+    input logic                             i_offer_valid,
+    input logic                             i_offer_take,
+    input logic                             i_fifo_valid,
+    input logic                             i_fifo_pop,
+    input logic                             i_fifo_full,
+    input int unsigned                      i_fifo_count,
+    input logic                             i_bin_valid,
+    input logic                             i_bin_ready,
+    input logic        [REG_LANE_CNT_W-1:0] i_used,
+    input logic                             i_finished,
+    input logic                             i_take_token
+);
+
+  logic        offer_finished;
+  logic        offer_kept_part;
+  logic        offer_kept_whole;
+  logic        head_fifo_load;
+  logic        head_offer_load;
+  logic        head_emptied;
+  logic        head_shifted;
+  logic        token_head;
+  logic        token_offer;
+  logic        fifo_full;
+  logic        fifo_full_r = 1'b0;
+  int unsigned offer_finished_count = 0;
+  int unsigned offer_kept_part_count = 0;
+  int unsigned offer_kept_whole_count = 0;
+  int unsigned head_fifo_load_count = 0;
+  int unsigned head_offer_load_count = 0;
+  int unsigned head_emptied_count = 0;
+  int unsigned head_shifted_count = 0;
+  int unsigned token_head_count = 0;
+  int unsigned token_offer_count = 0;
+  int unsigned fifo_full_count = 0;
+  int unsigned most_queued = 0;
+
+  // offered group with the head empty
+  assign offer_finished   = !i_head_valid && i_offer_take && i_finished;
+  assign offer_kept_part  = !i_head_valid && i_offer_take && (i_used != '0) && !i_finished;
+  assign offer_kept_whole = !i_head_valid && i_offer_take && i_bin_valid && !i_bin_ready;
+
+  // head group
+  assign head_fifo_load   = i_head_valid && i_finished && i_fifo_pop;
+  assign head_offer_load  = i_head_valid && i_finished && !i_fifo_valid && i_offer_take;
+  assign head_emptied     = i_head_valid && i_finished && !i_fifo_valid && !i_offer_valid;
+  assign head_shifted     = i_head_valid && !i_finished && (i_used != '0);
+
+  // tokens from lane 0
+  assign token_head       = i_head_valid && i_take_token;
+  assign token_offer      = !i_head_valid && i_take_token;
+
+  assign fifo_full        = i_head_valid && i_fifo_full;
+
+  // cycles of each step, and entries into a full FIFO
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fifo_full_r <= 1'b0;
+    end else begin
+      if (offer_finished) offer_finished_count++;
+      if (offer_kept_part) offer_kept_part_count++;
+      if (offer_kept_whole) offer_kept_whole_count++;
+      if (head_fifo_load) head_fifo_load_count++;
+      if (head_offer_load) head_offer_load_count++;
+      if (head_emptied) head_emptied_count++;
+      if (head_shifted) head_shifted_count++;
+      if (token_head) token_head_count++;
+      if (token_offer) token_offer_count++;
+      if (fifo_full && !fifo_full_r) fifo_full_count++;
+      if (i_fifo_count > most_queued) most_queued = i_fifo_count;
+      fifo_full_r <= fifo_full;
+    end
+  end
+
+  c_offer_finished :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) offer_finished);
+
+  c_offer_kept_part :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) offer_kept_part);
+
+  c_offer_kept_whole :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) offer_kept_whole);
+
+  c_head_fifo_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) head_fifo_load);
+
+  c_head_offer_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) head_offer_load);
+
+  c_head_emptied :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) head_emptied);
+
+  c_head_shifted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) head_shifted);
+
+  c_token_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) token_head);
+
+  c_token_offer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) token_offer);
+
+  c_fifo_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fifo_full);
+
+endmodule
+
+// The regular FIFO sits beside the front, so its fill is read upward from the coder.
+bind alr_cabac_front tb_cabac_front_cover u_front_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_flush      (i_flush),
+    .i_head_valid (head_valid_r),
+    .i_offer_valid(i_offer_valid),
+    .i_offer_take (o_offer_take),
+    .i_fifo_valid (i_fifo_valid),
+    .i_fifo_pop   (o_fifo_pop),
+    .i_fifo_full  (!alr_cabac.reg_fifo_ready),
+    .i_fifo_count (32'(alr_cabac.reg_fifo_count)),
+    .i_bin_valid  (o_bin_valid),
+    .i_bin_ready  (i_bin_ready),
+    .i_used       (used),
+    .i_finished   (finished),
+    .i_take_token (take_token)
+);
