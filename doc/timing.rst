@@ -222,8 +222,9 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
 ``alr_nal``     31,875   4,322        +153.2       ``i_ring_rdptr[21]`` to ``o_busy`` through the
                                                    read pointer compare of ``u_axi``
-``alr_cabac``   150,657  21,298       +59.6        ``i_reg_entries`` through the context read
-                                                   into the entries of ``u_hpc.u_window``
+``alr_cabac``   151,511  21,391       +40.7        ``i_reg_entries`` through the lane select
+                                                   and the context read into the entries of
+                                                   ``u_hpc.u_window``
 =============== ======== ============ ============ ================================================
 
 The ``alr_cd``, ``alr_fd`` and ``alr_rec`` rows are the present RTL, with ``release_r`` out of the
@@ -240,8 +241,8 @@ register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``)
 The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The
 first three runs were made one after the other at nice level 5, beside a whole-design synthesis
 and the layout of ``alr_regs``, under a load of 8 to 12, and took 4, 1.5 and 1.5 minutes. The
-``alr_cabac`` run, at nice level 5 beside a whole-design synthesis and the test suite, took 5
-minutes. In ``alr_fetch``
+``alr_cabac`` run, at normal priority beside two whole-design syntheses and the test suite,
+took 10 minutes. In ``alr_fetch``
 and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few gates,
 apart from the read pointer compare of ``alr_nal_axi``, which wakes the writer when the host frees
 ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone.

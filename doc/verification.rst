@@ -2806,7 +2806,7 @@ X with every control output known.
        payload in 286 macroblock results, 188 neighbour requests and 4,608 row buffer
        requests.
    * - ``alr_cabac``
-     - 150,657 (8 memory macros)
+     - 151,511 (8 memory macros)
      - ``cabac.stall``
      - 19,641, the whole case
      - Pass. 172 of 172 output bits X before the first edge. No mismatch and no unknown

@@ -162,7 +162,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 | `alr_chroma` | +77.0 ps | `make synth SYN_UNIT=chroma` |
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
-| `alr_cabac`, 150,657 cells | +59.6 ps | `make synth SYN_UNIT=cabac` |
+| `alr_cabac`, front with its head register, 151,511 cells | +40.7 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
@@ -243,9 +243,9 @@ its reason.
   reduce stage, so the join proof does not cover that path. `cabac_low` proves it against the
   segment's addends, and the unit's assertions compare it with the bin-serial update in every
   simulation. A Verilator run of the miter
-  harness on 4,000 random slices (`cabac_miter.default`) matches. `cabac_join` takes 7 min 29 s
-  of wall time with `sby -j 3` at a load average of 10 to 13, of which `hold_rank` takes 6 to 7
-  minutes.
+  harness on 4,000 random slices (`cabac_miter.default`) matches. `cabac_join` took 4 min 52 s
+  of wall time with two solver processes at a load average of 3 to 5, of which `hold_rank` took
+  290 s.
 - The output hold of `alr_cabac` fills all 2,048 words only when an outstanding run of thousands
   of bits becomes final. `cabac.hold_full` reaches that state with every word committed and with
   255 words not committed, then resumes the output bit exact. On a copy with the hold pointers
