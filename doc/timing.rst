@@ -103,31 +103,28 @@ Whole design
 ------------
 
 ``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was run on the present
-RTL (commit 39c9f2b). The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run
-was at nice level 5 on the shared eight-core machine under a load of 4 to 8, beside the test
-suite, a unit synthesis and a gate-level run. Synthesis took 1 hour 12 minutes, most of it in
-the mapping by ABC, which handles the kept modules one at a time, with a peak of 5.7 GB. The
-timing report took 4 minutes.
+RTL (commit dd49c99). The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run
+was at nice level 5 on the shared eight-core machine under a load of 2 to 6, beside a second
+whole-design synthesis, the test suite, a gate-level run and a run of ``.ci/run``. Synthesis took
+2 hours 10 minutes, most of it in the mapping by ABC, which handles the kept modules one at a
+time, with a peak of 5.7 GB. The timing report took 3 minutes.
 
 ======================================= ==============================
 Figure                                  Value
 ======================================= ==============================
-Cells, macros included                  1,779,470
-Area                                    365,352 µm²
+Cells, macros included                  1,775,496
+Area                                    365,178 µm²
 ``fakeram_256x128``                     98
 ``fakeram7_256x32``                     10
 Clock gates (``ICGx1_ASAP7_75t_R``)     10
 ======================================= ==============================
 
-The period is missed on 5 endpoints, all in ``alr_cabac``, by at most 17.5 ps (total negative
-slack 42.6 ps). Each of them runs from the count register of the regular group FIFO, through
-the flag that tells a group offered to the empty FIFO from the FIFO head and the lane select
-that it drives, through the context read into the stage 1 window
-(``u_cabac/u_reg_fifo/o_count[3]`` to ``u_cabac/u_hpc.u_window``). ``make synth SYN_UNIT=cabac``
-of the same RTL meets the period on that path, because there its worst path starts at the input
-port instead. Every other endpoint meets the period. The hold slack before the clock tree is
-built is -16.6 ps at worst, on a path from an input port with 20 ps of minimum delay, and is not
-judged (see Not run).
+The period is met on every endpoint, with +78.0 ps at worst in ``alr_rec``. The ten worst
+endpoints all lie in ``alr_rec``. In ``alr_cabac`` the worst path stays inside the range stage
+(+127.4 ps). An OpenSTA query of the same netlist gives +216.1 ps as the worst path into the
+stage 1 window, from the valid flag of the front's head register through the lane select and
+the context read. The hold slack before the clock tree is built is -16.6 ps at worst, on a path
+from an input port with 20 ps of minimum delay, and is not judged (see Not run).
 
 For a unit whose own module is small enough to be flattened (``alr_cd``, ``alr_fetch``,
 ``alr_nbr`` and ``alr_se``), the report lists its kept submodules, and the table gives the worst
@@ -137,39 +134,41 @@ of them.
 Unit           Worst setup  Worst path
                slack (ps)
 ============== ============ ===================================================================
-``alr_cabac``  -17.5        ``u_cabac/u_reg_fifo/o_count[3]`` to ``u_cabac/u_hpc.u_window``
 ``alr_rec``    +78.0        ``u_rec/u_inv/row_out_r[0][264]`` to ``u_rec/u_inv/col_out_r[1][285]``
 ``alr_regs``   +118.1       ``i_pwdata[1]`` to ``u_regs/value_ok_r``
-``alr_se``     +153.8       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
+``alr_cabac``  +127.4       ``u_cabac/u_hpc.u_range/g_path[0].g_lane[0].unit_in[6]`` to
+                            ``unit_in[7]`` of the same lane
+``alr_se``     +135.0       ``u_se.u_read/o_item`` to ``u_se.u_prep/one_attr_r``
 ``alr_chroma`` +189.0       ``u_chroma/u_dc/o_forward_valid`` to ``u_chroma/u_quant/product_r``
 ``alr_fetch``  +289.8       ``u_fetch.u_rowbuf/s2_valid_r[0]`` to a row buffer macro address
-``alr_fd``     +343.7       ``u_fd/u_ref/valid_r[1]`` to ``u_fd/u_satd/row1_r``
-``alr_rc``     +348.6       ``u_rc/cap4_bytes_r[4]`` to ``u_rc/cap5_bound_bins_r[36]``
+``alr_fd``     +346.8       ``u_fd/u_ref/valid_r[1]`` to ``u_fd/u_satd/row1_r``
 ``alr_top``    +411.8       ``u_regs/size_mbs_r[6]`` to the output ``o_pslverr``
+``alr_rc``     +419.8       ``u_cabac/u_emit/desc_final_r[1]`` to ``u_rc/row_sum_r[31]``
 ``alr_nal``    +449.8       a read word of the ``u_cabac/u_hold`` RAM to ``u_nal/mbs_term_r[23]``
-``alr_cd``     +653.6       to ``u_cd.u_load/request_line_r[1]``
-``alr_nbr``    +680.0       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
+``alr_cd``     +624.9       to ``u_cd.u_load/request_line_r[3]``
+``alr_nbr``    +640.3       ``u_fd/u_fetch/load_above_r`` to ``u_nbr.u_luma/u_ram/read_bank_r``
 ============== ============ ===================================================================
 
 The clock gates sit in ``alr_top`` itself. A second OpenSTA run on the same netlist, which
-read the slack of every gate enable pin and every output port, gives +541.2 ps at the worst gate
-enable (``g_gate[5]``, from ``u_cd.u_load``), so every path into a gate enable, from one unit's
-valid or ready into another unit's gate included, meets the period with at least that slack. The
-worst output is ``o_pslverr`` (+411.8 ps) and the next ``o_prdata[15]`` (+702.4 ps).
+read the slack of every gate enable pin and every output port, gives +525.0 ps at the worst gate
+enable (``g_gate[4]``, the gate of ``alr_rec``, from ``u_fd/u_fetch/load_above_r``), so every
+path into a gate enable, from one unit's valid or ready into another unit's gate included, meets
+the period with at least that slack. The worst output is ``o_pslverr`` (+411.8 ps) and the next
+``o_prdata[15]`` (+702.4 ps).
 
 ==== ============ ================================================ ==============================================
 Rank Slack (ps)   Startpoint                                       Endpoint
 ==== ============ ================================================ ==============================================
-1    -17.5        ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24496_``
-2    -10.3        ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24504_``
-3    -10.1        ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24489_``
-4    -2.5         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24497_``
-5    -2.0         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24519_``
-6    +0.2         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24515_``
-7    +1.2         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24490_``
-8    +1.5         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24501_``
-9    +2.5         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24514_``
-10   +2.6         ``u_cabac/u_reg_fifo/o_count[3]``                 ``u_cabac/u_hpc.u_window/_24494_``
+1    +78.0        ``u_rec/u_inv/row_out_r[0][264]``                ``u_rec/u_inv/col_out_r[1][285]``
+2    +84.2        ``u_rec/u_fwd/small_r``                          ``u_rec/u_fwd/o_coef[255]``
+3    +90.2        ``u_rec/inject_quad_r[0]``                       ``u_rec/u_dequant/o_deq[161]``
+4    +94.4        ``u_rec/u_inv/row_out_r[0][264]``                ``u_rec/u_inv/col_out_r[1][310]``
+5    +97.7        ``u_rec/u_inv/row_out_r[1][731]``                ``u_rec/u_inv/col_out_r[0][675]``
+6    +98.8        ``u_rec/u_fwd/row_four_r[0][110]``               ``u_rec/u_fwd/o_coef[975]``
+7    +101.2       ``u_rec/u_fwd/small_r``                          ``u_rec/u_fwd/o_coef[991]``
+8    +102.7       ``u_rec/u_inv/row_out_r[1][755]``                ``u_rec/u_inv/col_out_r[0][467]``
+9    +103.0       ``u_rec/u_fwd/small_r``                          ``u_rec/u_fwd/o_coef[269]``
+10   +103.4       ``u_rec/u_fwd/row_a_r[1][237]``                  ``u_rec/u_fwd/o_coef[223]``
 ==== ============ ================================================ ==============================================
 
 Memories
@@ -595,7 +594,7 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - not measured in this run
      - Not attempted
    * - ``alr_top``
-     - 1,779,470
+     - 1,775,496
      - Exceeds this machine (about 60,000 cells take 18 GB). The count is from the whole-design
        run above.
 

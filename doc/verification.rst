@@ -2848,7 +2848,7 @@ X with every control output known.
 
 Icarus run time and peak memory of the replays above. The rows of ``alr_regs``, ``alr_nal``,
 ``alr_fetch`` were measured at a load of 4 to 13 on the machine's eight cores, beside a
-whole-design synthesis, that of ``alr_cabac`` at a load of 4 to 9 beside two whole-design
+whole-design synthesis, that of ``alr_cabac`` at a load of 2 to 6 beside two whole-design
 syntheses and the test suite, and the others while other builds and layouts kept the load at
 8 to 25.
 
@@ -2899,11 +2899,11 @@ syntheses and the test suite, and the others while other builds and layouts kept
      - 310 MB
      - 9.9 cycles/s
    * - ``alr_cabac``
-     - 10 s
-     - 8 s
-     - 547 s
-     - 521 MB
-     - 35 cycles/s, and 422 s and 406 s with 575 MB for the two replays from random contents
+     - 83 s
+     - 16 s
+     - 813 s
+     - 529 MB
+     - 24 cycles/s, and 584 s and 530 s with 582 MB for the two replays from random contents
    * - ``alr_chroma``
      - 38 s
      - 27 s

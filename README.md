@@ -3,11 +3,10 @@
 Alruba-AVC is an H.264/AVC High-profile intra-only encoder IP in SystemVerilog. It reads NV12
 frames from memory over AXI4, codes 4:2:0 8-bit video up to 7680x4320 at 60 frames per second for
 frames of at most 146 bins per macroblock on average (see Measured results), on one 533 MHz
-clock on ASAP7 (the present whole-design synthesis misses that period by 17.5 ps, see Known
-issues), and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more bins are coded at
-the pace of the arithmetic coder and arrive later. The host drives it through APB4 registers and
-one level interrupt. Its decision and entropy-coding
-algorithms follow the 4320p60 H.264/AVC intra-frame encoder chip paper (sections II and III):
+clock on ASAP7, and writes an Annex B byte stream into a ring buffer over AXI4. Frames with more
+bins are coded at the pace of the arithmetic coder and arrive later. The host drives it through
+APB4 registers and one level interrupt. Its decision and entropy-coding algorithms follow the
+4320p60 H.264/AVC intra-frame encoder chip paper (sections II and III):
 coarse-to-fine mode decision, interlaced block reordering, probability-based reconstruction, and
 a four-bin CABAC with pre-normalization, hybrid path coverage and a split bypass channel.
 
@@ -152,7 +151,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
-| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,779,470 cells, 108 macros | -17.5 ps, in `alr_cabac` (missed on 5 endpoints) | `make synth` |
+| `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,775,496 cells, 108 macros | +78.0 ps, in `alr_rec` | `make synth` |
 | `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
@@ -217,14 +216,6 @@ its reason.
   clocked cycle of the coder takes a transfer from `alr_se` or moves work through the stages, so
   gating idle cycles cannot reach 70%. Batching the transfers of `alr_se` moved the duty by less
   than one point and was not kept.
-- The whole design misses the 533 MHz period by up to 17.5 ps on 5 endpoints of `alr_cabac`
-  (`make synth`, commit `39c9f2b`, see `doc/timing.rst`, Whole design). They run from the count
-  register of the regular group FIFO through the flag that tells a group offered to the empty
-  FIFO from the FIFO head, and the lane select it drives, into the stage 1 window. The select
-  came with the removal of the front's output register, which cut a clocked cycle from every
-  macroblock that reaches the coder alone. `make synth SYN_UNIT=cabac` of the same RTL meets the
-  period (+59.6 ps), so only the whole-design run shows this path. A registered copy of that
-  flag, which takes the count compare off the path, has not been made or timed.
 - `alr_se` sends 3.980 regular bins per cycle on noise at QP 22 (`se.default`), below the 4 of
   its plan, because it waits for the coder's verdict after every macroblock that could be
   withdrawn.
