@@ -1008,9 +1008,11 @@ module tb_cabac;
 
   // A variant that sets front_cover requires every step of the head register, except the ones
   // it names in front_skip_NAME because its own seed does not reach them.
-  function automatic bit front_required(string name);
-    return $test$plusargs("front_cover") && !$test$plusargs({"front_skip_", name});
-  endfunction
+  task automatic require_front(string name, int unsigned count, string message);
+    if ($test$plusargs("front_cover") && !$test$plusargs({"front_skip_", name}) && count == 0) begin
+      fail(message);
+    end
+  endtask
 
   // every step of the front's head register
   task automatic check_front_cover();
@@ -1032,30 +1034,17 @@ module tb_cabac;
     $display(
         "%0d tokens taken from the head and %0d from an offered group, regular FIFO full %0d times behind a head group, at most %0d groups queued",
         token_head, token_offer, fifo_full, u_dut.u_front.u_front_cover.most_queued);
-    if (front_required("offer_finished") && offer_finished == 0) begin
-      fail("no offered group finished in its own cycle");
-    end
-    if (front_required("offer_kept_part") && offer_kept_part == 0) begin
-      fail("no offered group kept in part");
-    end
-    if (front_required("offer_kept_whole") && offer_kept_whole == 0) begin
-      fail("no offered group kept whole behind stage 1");
-    end
-    if (front_required("head_fifo_load") && head_fifo_load == 0) begin
-      fail("the head never loaded from the FIFO");
-    end
-    if (front_required("head_offer_load") && head_offer_load == 0) begin
-      fail("the head never loaded an offered group");
-    end
-    if (front_required("head_emptied") && head_emptied == 0) fail("the head never emptied");
-    if (front_required("head_shifted") && head_shifted == 0) fail("the head was never shifted");
-    if (front_required("token_head") && token_head == 0) fail("no token taken from the head");
-    if (front_required("token_offer") && token_offer == 0) begin
-      fail("no token taken from an offered group");
-    end
-    if (front_required("fifo_full") && fifo_full == 0) begin
-      fail("the regular FIFO was never full behind a head group");
-    end
+    require_front("offer_finished", offer_finished, "no offered group finished in its own cycle");
+    require_front("offer_kept_part", offer_kept_part, "no offered group kept in part");
+    require_front("offer_kept_whole", offer_kept_whole,
+                  "no offered group kept whole behind stage 1");
+    require_front("head_fifo_load", head_fifo_load, "the head never loaded from the FIFO");
+    require_front("head_offer_load", head_offer_load, "the head never loaded an offered group");
+    require_front("head_emptied", head_emptied, "the head never emptied");
+    require_front("head_shifted", head_shifted, "the head was never shifted");
+    require_front("token_head", token_head, "no token taken from the head");
+    require_front("token_offer", token_offer, "no token taken from an offered group");
+    require_front("fifo_full", fifo_full, "the regular FIFO was never full behind a head group");
   endtask
 
   initial begin
