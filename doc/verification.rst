@@ -2644,9 +2644,9 @@ statuses, took 36 min 8 s at ``JOBS=3``, one variant at a time, with ten variant
 their first error. The run of 2026-12-21 took 1 h 42 min at a load of 15 to 21, when a
 coverage build of ``tb_top`` took up to 18 minutes.
 
-``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone took
-28 min 31 s without it, beside a whole-design synthesis and a gate-level run, and must stay under
-45, and the coverage run alone (24 minutes at ``JOBS=4``) takes more than the 16 minutes left. It runs outside CI, like ``make pnr``.
+``make coverage`` cannot run inside ``.ci/run``. The last ``.ci/run`` on a clean clone (commit
+2808098) took 53 min 6 s without it on a quiet machine, already above its 45-minute limit, and
+the coverage run alone takes 24 minutes at ``JOBS=4``. It runs outside CI, like ``make pnr``.
 
 
 Gate-level simulation

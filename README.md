@@ -320,9 +320,12 @@ its reason.
   requirements is not done. The Icarus compiler needs about 18 GB for the 1.77 million cells of
   the whole-design netlist (it stopped at 16 GB), above the 12 GiB one job may take on the
   shared build machine.
-- `make coverage` runs outside CI, because it took 24 min at `JOBS=4` (the last `.ci/run`
-  took 28 min 31 s on a clean clone at commit `8460212`, beside a whole-design synthesis and a
-  gate-level run, under its 45-minute limit). Its run of 2026-12-22 at commit
+- `.ci/run` took 53 min 6 s on a clean clone at commit `2808098` with an empty HOME and nothing
+  else running on the eight-core build machine, above its 45-minute limit. It passed (96 tests,
+  24 formal jobs, 82 mutant rows). An earlier run at commit `8460212` took 28 min 31 s, and the
+  cause of the difference was not traced.
+- `make coverage` runs outside CI, because it took 24 min at `JOBS=4`, more than `.ci/run` has
+  left under its limit. Its run of 2026-12-22 at commit
   `9a8f000` passed. Every variant that compiles RTL passed, or missed only its listed targets,
   and wrote its database, and every cover bin that no test hits is listed with its reason. The reachable holes
   (`alr_chroma_out` lines 82 and 85 to 87, whose reachability has not been worked out, and
