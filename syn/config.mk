@@ -5,7 +5,9 @@ UNIT ?= top
 export PLATFORM = asap7
 export DESIGN_NAME = alr_$(UNIT)
 export DESIGN_NICKNAME = alr_$(UNIT)$(SIZE_TAG)
-FILE_LIST = $(ALR_ROOT)/rtl/$(UNIT)/files.f
+# a part of a unit (cd_engine for alr_cd_engine) is read with the file list of its unit
+ALR_FOLDER := $(firstword $(subst _, ,$(UNIT)))
+FILE_LIST = $(ALR_ROOT)/rtl/$(ALR_FOLDER)/files.f
 ifneq ($(filter cabac_hpc%,$(UNIT)),)
 FILE_LIST = $(ALR_ROOT)/rtl/cabac/hpc.f
 endif
@@ -62,6 +64,20 @@ export HOLD_SLACK_MARGIN = 10
 # block is repaired with 30 ps to spare, and its extra hold buffers need a higher limit.
 ifeq ($(UNIT),nbr)
 export HOLD_SLACK_MARGIN = 30
+export ALR_HOLD_BUFFER_PERCENT = 100
+endif
+
+# The bin window of alr_cabac_hpc ended 3.1 ps short at WC on one output after repair, so its
+# setup repair aims 20 ps above zero and keeps the last-gasp pass.
+ifeq ($(UNIT),cabac_hpc_window)
+export SETUP_SLACK_MARGIN = 20
+export SKIP_LAST_GASP = 0
+endif
+
+# alr_fetch at MAX_WIDTH 1920 missed hold at BC by up to 27.6 ps after routing with the 10 ps
+# margin, so it is repaired like alr_nbr, with a 50 ps margin.
+ifeq ($(UNIT),fetch)
+export HOLD_SLACK_MARGIN = 50
 export ALR_HOLD_BUFFER_PERCENT = 100
 endif
 
