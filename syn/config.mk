@@ -11,6 +11,14 @@ FILE_LIST = $(ALR_ROOT)/rtl/$(ALR_FOLDER)/files.f
 ifneq ($(filter cabac_hpc%,$(UNIT)),)
 FILE_LIST = $(ALR_ROOT)/rtl/cabac/hpc.f
 endif
+
+# A part has the wide ports of an internal interface on a small die, so its pins may use two
+# layers in each direction and every track.
+ifneq ($(ALR_FOLDER),$(UNIT))
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export VERILOG_FILES = $(addprefix $(ALR_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(FILE_LIST)))
 export VERILOG_DEFINES = -D SYNTHESIS -D ALR_ASAP7
 ifeq ($(UNIT),top)
