@@ -10,6 +10,7 @@ module alr_nal_axi
 
     input logic [31:0] i_ring_size,
     input logic [31:0] i_ring_rdptr,
+    input logic        i_ring_rdptr_moved,
     input logic        i_restart,
     input logic        i_sync,
 
@@ -124,8 +125,8 @@ module alr_nal_axi
   // free bytes between the issue point and the host read pointer, one byte kept empty
   assign gap         = i_ring_rdptr + ~issue_offset_r;
 
-  // The wake-up compares the read pointer itself rather than the gap, so that no adder lies
-  // between i_ring_rdptr and o_busy. A move of the issue point is covered by the hold.
+  // The wake-up takes the registered move pulse of alr_regs and not this compare, so that no
+  // path runs from i_ring_rdptr to o_busy. The compare only keeps the clock for the cycle after.
   assign rdptr_moved = i_ring_rdptr != rdptr_r;
 
   always_ff @(posedge i_clk) begin
@@ -310,7 +311,7 @@ module alr_nal_axi
   assign o_drained = !aw_valid_r && !bq_valid && !wq_valid && !w_active_r && !w_valid_r;
   assign o_busy = issue || aw_done || w_load || (w_valid_r && i_wready) || b_take || frame_done
       || report_valid_r || write_error_r || i_restart || i_sync
-      || (i_chunk_valid && ((hold_r != '0) || rdptr_moved || free_stale_r))
+      || (i_chunk_valid && ((hold_r != '0) || i_ring_rdptr_moved || free_stale_r))
       || (!i_chunk_valid && (hold_r != 2'd2));
   assign o_report_valid = report_valid_r;
   assign o_report = report_r;
@@ -359,6 +360,12 @@ module alr_nal_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
     issue |-> free_now >= 33'(i_chunk.bytes))
   else $error("burst would overrun the host read pointer");
+
+  // a move seen by the compare once the hold has ended must have come with its pulse
+  a_rdptr_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chunk_valid && (hold_r == '0) && rdptr_moved |-> i_ring_rdptr_moved)
+  else $error("read pointer moved without its pulse");
 
   a_no_issue_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !issue)

@@ -39,6 +39,7 @@ module alr_regs
     output logic [ADDR_W-1:0] o_ring_base,
     output logic [      31:0] o_ring_size,
     output logic [      31:0] o_ring_rdptr,
+    output logic              o_ring_rdptr_moved,
     output logic              o_ring_restart,
     input  logic [      31:0] i_ring_wrptr
 );
@@ -90,7 +91,9 @@ module alr_regs
   logic          [               7:0] level_idc_r;
   logic          [        ADDR_W-1:0] ring_base_r;
   logic          [              31:0] ring_size_r;
+  logic          [              31:0] ring_rdptr_nxt;
   logic          [              31:0] ring_rdptr_r;
+  logic                               ring_rdptr_moved_r;
   logic                               ring_restart_r;
   logic                               ring_config;
 
@@ -526,32 +529,50 @@ module alr_regs
   assign o_pslverr = o_pready && refused;
   assign o_prdata  = (o_pready && !write_r) ? read_data : '0;
 
+  // read pointer, cleared with the ring
+  always_comb begin
+    ring_rdptr_nxt = ring_rdptr_r;
+    if (write_ok) begin
+      unique case (sel_r)
+        SEL_RING_BASE, SEL_RING_SIZE: ring_rdptr_nxt = '0;
+        SEL_RING_RDPTR:               ring_rdptr_nxt = i_pwdata;
+        default:                      ;
+      endcase
+    end
+  end
+
   // register writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clk_force_r     <= '0;
-      irq_enable_r    <= '0;
-      level_idc_r     <= LEVEL_IDC_RESET;
-      ring_base_r     <= '0;
-      ring_size_r     <= RING_SIZE_RESET;
-      ring_rdptr_r    <= '0;
-      ring_restart_r  <= 1'b0;
-      luma_addr_r     <= '0;
-      chroma_addr_r   <= '0;
-      luma_stride_r   <= '0;
-      chroma_stride_r <= '0;
-      size_r          <= '0;
-      size_mbs_r      <= '0;
-      slice_limit_r   <= slice_limit(LEVEL_IDC_RESET);
-      slice_mbs_r     <= '0;
-      qp_r            <= '{qp: QP_RESET, qp_max: QP_MAX_RESET, default: '0};
-      target_bits_r   <= '0;
-      byte_cap_r      <= '0;
-      options_r       <= '0;
-      idr_pic_id_r    <= 1'b0;
-      idr_reported_r  <= 1'b1;
+      clk_force_r        <= '0;
+      irq_enable_r       <= '0;
+      level_idc_r        <= LEVEL_IDC_RESET;
+      ring_base_r        <= '0;
+      ring_size_r        <= RING_SIZE_RESET;
+      ring_rdptr_r       <= '0;
+      ring_rdptr_moved_r <= 1'b0;
+      ring_restart_r     <= 1'b0;
+      luma_addr_r        <= '0;
+      chroma_addr_r      <= '0;
+      luma_stride_r      <= '0;
+      chroma_stride_r    <= '0;
+      size_r             <= '0;
+      size_mbs_r         <= '0;
+      slice_limit_r      <= slice_limit(LEVEL_IDC_RESET);
+      slice_mbs_r        <= '0;
+      qp_r               <= '{qp: QP_RESET, qp_max: QP_MAX_RESET, default: '0};
+      target_bits_r      <= '0;
+      byte_cap_r         <= '0;
+      options_r          <= '0;
+      idr_pic_id_r       <= 1'b0;
+      idr_reported_r     <= 1'b1;
     end else begin
-      ring_restart_r <= write_ok && ((sel_r == SEL_RING_BASE) || (sel_r == SEL_RING_SIZE));
+      ring_restart_r     <= write_ok && ((sel_r == SEL_RING_BASE) || (sel_r == SEL_RING_SIZE));
+
+      // The writer wakes on this pulse rather than on a compare of its own, so that its clock
+      // enable does not hang on the 32-bit pointer. A write of the value held gives no pulse.
+      ring_rdptr_r       <= ring_rdptr_nxt;
+      ring_rdptr_moved_r <= ring_rdptr_nxt != ring_rdptr_r;
 
       // after an abort the next job takes the opposite of the last frame reported whole, and
       // idr_reported_r resets to 1 so that this is 0 when no frame was
@@ -572,15 +593,8 @@ module alr_regs
             level_idc_r   <= i_pwdata[7:0];
             slice_limit_r <= slice_limit(i_pwdata[7:0]);
           end
-          SEL_RING_BASE: begin
-            ring_base_r  <= i_pwdata;
-            ring_rdptr_r <= '0;
-          end
-          SEL_RING_SIZE: begin
-            ring_size_r  <= i_pwdata;
-            ring_rdptr_r <= '0;
-          end
-          SEL_RING_RDPTR:    ring_rdptr_r <= i_pwdata;
+          SEL_RING_BASE:     ring_base_r <= i_pwdata;
+          SEL_RING_SIZE:     ring_size_r <= i_pwdata;
           SEL_LUMA_ADDR:     luma_addr_r <= i_pwdata;
           SEL_CHROMA_ADDR:   chroma_addr_r <= i_pwdata;
           SEL_LUMA_STRIDE:   luma_stride_r <= i_pwdata[STRIDE_W-1:0];
@@ -670,16 +684,17 @@ module alr_regs
       .i_ring_wrptr  (i_ring_wrptr)
   );
 
-  assign o_flush        = flush;
-  assign o_irq          = irq_r;
-  assign o_clk_force    = clk_force_r;
-  assign o_ring_base    = ring_base_r;
-  assign o_ring_size    = ring_size_r;
-  assign o_ring_rdptr   = ring_rdptr_r;
-  assign o_ring_restart = ring_restart_r;
+  assign o_flush            = flush;
+  assign o_irq              = irq_r;
+  assign o_clk_force        = clk_force_r;
+  assign o_ring_base        = ring_base_r;
+  assign o_ring_size        = ring_size_r;
+  assign o_ring_rdptr       = ring_rdptr_r;
+  assign o_ring_rdptr_moved = ring_rdptr_moved_r;
+  assign o_ring_restart     = ring_restart_r;
 
   // pprot is accepted and ignored
-  assign unused         = ^{i_pprot, frame_mbs_r, slice_mbs_r};
+  assign unused             = ^{i_pprot, frame_mbs_r, slice_mbs_r};
 
 `ifndef SYNTHESIS
   initial begin
@@ -759,6 +774,13 @@ module alr_regs
   a_rdptr_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_rdptr_r < ring_size_r)
   else $error("ring read pointer %0d beyond ring size %0d", ring_rdptr_r, ring_size_r);
+
+  a_rdptr_moved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ##1 o_ring_rdptr_moved == (o_ring_rdptr != $past(
+      o_ring_rdptr
+  )))
+  else $error("read pointer move pulse out of step with the pointer");
 
   a_push_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

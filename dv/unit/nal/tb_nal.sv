@@ -67,6 +67,7 @@ module tb_nal;
   logic          [           31:0] rdptr;
   logic                            rdptr_write;
   logic          [           31:0] host_rdptr;
+  logic                            host_rdptr_moved;
   int unsigned                     host_hold;
   logic          [           31:0] wrptr;
   logic                            report_valid;
@@ -118,45 +119,46 @@ module tb_nal;
   always #1 clk = !clk;
 
   alr_nal u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_flush       (flush),
-      .o_idle        (idle),
-      .o_busy        (busy),
-      .i_jobs        (jobs),
-      .i_out_valid   (out_valid),
-      .o_out_ready   (out_ready),
-      .i_out_item    (out_item),
-      .i_ring_base   (ring_base),
-      .i_ring_size   (ring_size),
-      .i_ring_rdptr  (host_rdptr),
-      .i_ring_restart(ring_restart),
-      .o_ring_wrptr  (wrptr),
-      .o_report_valid(report_valid),
-      .o_report      (report),
-      .o_write_error (write_error),
-      .o_cap_valid   (cap_valid),
-      .i_cap_ready   (cap_ready),
-      .o_cap         (cap),
-      .i_cap_reached (cap_reached),
-      .o_awvalid     (awvalid),
-      .i_awready     (awready),
-      .o_awid        (awid),
-      .o_awaddr      (awaddr),
-      .o_awlen       (awlen),
-      .o_awsize      (awsize),
-      .o_awburst     (awburst),
-      .o_awcache     (awcache),
-      .o_awprot      (awprot),
-      .o_wvalid      (wvalid),
-      .i_wready      (wready),
-      .o_wdata       (wdata),
-      .o_wstrb       (wstrb),
-      .o_wlast       (wlast),
-      .i_bvalid      (bvalid),
-      .o_bready      (bready),
-      .i_bid         (bid),
-      .i_bresp       (bresp)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_flush           (flush),
+      .o_idle            (idle),
+      .o_busy            (busy),
+      .i_jobs            (jobs),
+      .i_out_valid       (out_valid),
+      .o_out_ready       (out_ready),
+      .i_out_item        (out_item),
+      .i_ring_base       (ring_base),
+      .i_ring_size       (ring_size),
+      .i_ring_rdptr      (host_rdptr),
+      .i_ring_rdptr_moved(host_rdptr_moved),
+      .i_ring_restart    (ring_restart),
+      .o_ring_wrptr      (wrptr),
+      .o_report_valid    (report_valid),
+      .o_report          (report),
+      .o_write_error     (write_error),
+      .o_cap_valid       (cap_valid),
+      .i_cap_ready       (cap_ready),
+      .o_cap             (cap),
+      .i_cap_reached     (cap_reached),
+      .o_awvalid         (awvalid),
+      .i_awready         (awready),
+      .o_awid            (awid),
+      .o_awaddr          (awaddr),
+      .o_awlen           (awlen),
+      .o_awsize          (awsize),
+      .o_awburst         (awburst),
+      .o_awcache         (awcache),
+      .o_awprot          (awprot),
+      .o_wvalid          (wvalid),
+      .i_wready          (wready),
+      .o_wdata           (wdata),
+      .o_wstrb           (wstrb),
+      .o_wlast           (wlast),
+      .i_bvalid          (bvalid),
+      .o_bready          (bready),
+      .i_bid             (bid),
+      .i_bresp           (bresp)
   );
 
   alr_axi_wr_ring u_ring (
@@ -230,58 +232,67 @@ module tb_nal;
   );
 
   alr_nal gated (
-      .i_clk         (gated_clk),
-      .i_rst_n       (rst_n),
-      .i_flush       (flush),
-      .o_idle        (gated_idle),
-      .o_busy        (gated_busy),
-      .i_jobs        (jobs),
-      .i_out_valid   (out_valid),
-      .o_out_ready   (gated_out_ready),
-      .i_out_item    (out_item),
-      .i_ring_base   (ring_base),
-      .i_ring_size   (ring_size),
-      .i_ring_rdptr  (host_rdptr),
-      .i_ring_restart(ring_restart),
-      .o_ring_wrptr  (gated_wrptr),
-      .o_report_valid(gated_report_valid),
-      .o_report      (gated_report),
-      .o_write_error (gated_write_error),
-      .o_cap_valid   (gated_cap_valid),
-      .i_cap_ready   (cap_ready),
-      .o_cap         (gated_cap),
-      .i_cap_reached (cap_reached),
-      .o_awvalid     (gated_awvalid),
-      .i_awready     (awready),
-      .o_awid        (),
-      .o_awaddr      (gated_awaddr),
-      .o_awlen       (gated_awlen),
-      .o_awsize      (),
-      .o_awburst     (),
-      .o_awcache     (),
-      .o_awprot      (),
-      .o_wvalid      (gated_wvalid),
-      .i_wready      (wready),
-      .o_wdata       (gated_wdata),
-      .o_wstrb       (gated_wstrb),
-      .o_wlast       (gated_wlast),
-      .i_bvalid      (bvalid),
-      .o_bready      (gated_bready),
-      .i_bid         (bid),
-      .i_bresp       (bresp)
+      .i_clk             (gated_clk),
+      .i_rst_n           (rst_n),
+      .i_flush           (flush),
+      .o_idle            (gated_idle),
+      .o_busy            (gated_busy),
+      .i_jobs            (jobs),
+      .i_out_valid       (out_valid),
+      .o_out_ready       (gated_out_ready),
+      .i_out_item        (out_item),
+      .i_ring_base       (ring_base),
+      .i_ring_size       (ring_size),
+      .i_ring_rdptr      (host_rdptr),
+      .i_ring_rdptr_moved(host_rdptr_moved),
+      .i_ring_restart    (ring_restart),
+      .o_ring_wrptr      (gated_wrptr),
+      .o_report_valid    (gated_report_valid),
+      .o_report          (gated_report),
+      .o_write_error     (gated_write_error),
+      .o_cap_valid       (gated_cap_valid),
+      .i_cap_ready       (cap_ready),
+      .o_cap             (gated_cap),
+      .i_cap_reached     (cap_reached),
+      .o_awvalid         (gated_awvalid),
+      .i_awready         (awready),
+      .o_awid            (),
+      .o_awaddr          (gated_awaddr),
+      .o_awlen           (gated_awlen),
+      .o_awsize          (),
+      .o_awburst         (),
+      .o_awcache         (),
+      .o_awprot          (),
+      .o_wvalid          (gated_wvalid),
+      .i_wready          (wready),
+      .o_wdata           (gated_wdata),
+      .o_wstrb           (gated_wstrb),
+      .o_wlast           (gated_wlast),
+      .i_bvalid          (bvalid),
+      .o_bready          (gated_bready),
+      .i_bid             (bid),
+      .i_bresp           (bresp)
   );
 
-  // the host publishes its read pointer after random holds of up to 40 cycles, so a chunk that
-  // waits for ring space often sees one move and then none
+  // The host publishes its read pointer after random holds of up to 40 cycles, so a chunk that
+  // waits for ring space often sees one move and then none. As in alr_regs, the move pulse is
+  // high in the first cycle that shows a new value, and a reset clears it.
   always @(posedge clk) begin
-    if (!rst_n || ring_restart) begin
-      host_rdptr <= rdptr;
-      host_hold  <= 0;
+    if (!rst_n) begin
+      host_rdptr       <= rdptr;
+      host_rdptr_moved <= 1'b0;
+      host_hold        <= 0;
+    end else if (ring_restart) begin
+      host_rdptr       <= rdptr;
+      host_rdptr_moved <= rdptr != host_rdptr;
+      host_hold        <= 0;
     end else if (host_hold != 0) begin
-      host_hold <= host_hold - 1;
+      host_rdptr_moved <= 1'b0;
+      host_hold        <= host_hold - 1;
     end else begin
-      host_rdptr <= rdptr;
-      host_hold  <= $urandom_range(0, 40);
+      host_rdptr       <= rdptr;
+      host_rdptr_moved <= rdptr != host_rdptr;
+      host_hold        <= $urandom_range(0, 40);
     end
   end
 

@@ -131,6 +131,7 @@ module tb_regs;
   logic          [    ADDR_W-1:0] ring_base;
   logic          [          31:0] ring_size;
   logic          [          31:0] ring_rdptr;
+  logic                           ring_rdptr_moved;
   logic                           ring_restart;
   logic          [          31:0] ring_wrptr;
   logic                           irq;
@@ -158,35 +159,36 @@ module tb_regs;
   alr_regs #(
       .MAX_WIDTH(MAX_WIDTH)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (apb.psel),
-      .i_penable     (bus_penable),
-      .i_pwrite      (apb.pwrite),
-      .i_paddr       (apb.paddr),
-      .i_pwdata      (apb.pwdata),
-      .i_pstrb       (apb.pstrb),
-      .i_pprot       (apb.pprot),
-      .o_prdata      (apb.prdata),
-      .o_pready      (apb.pready),
-      .o_pslverr     (apb.pslverr),
-      .o_irq         (irq),
-      .o_jobs        (jobs),
-      .o_start_valid (start_valid),
-      .i_start_ready (start_ready),
-      .o_start_frame (start_frame),
-      .o_flush       (flush),
-      .i_unit_idle   (unit_idle),
-      .o_clk_force   (clk_force),
-      .i_read_error  (read_error),
-      .i_write_error (write_error),
-      .i_report_valid(report_valid),
-      .i_report      (report),
-      .o_ring_base   (ring_base),
-      .o_ring_size   (ring_size),
-      .o_ring_rdptr  (ring_rdptr),
-      .o_ring_restart(ring_restart),
-      .i_ring_wrptr  (ring_wrptr)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_psel            (apb.psel),
+      .i_penable         (bus_penable),
+      .i_pwrite          (apb.pwrite),
+      .i_paddr           (apb.paddr),
+      .i_pwdata          (apb.pwdata),
+      .i_pstrb           (apb.pstrb),
+      .i_pprot           (apb.pprot),
+      .o_prdata          (apb.prdata),
+      .o_pready          (apb.pready),
+      .o_pslverr         (apb.pslverr),
+      .o_irq             (irq),
+      .o_jobs            (jobs),
+      .o_start_valid     (start_valid),
+      .i_start_ready     (start_ready),
+      .o_start_frame     (start_frame),
+      .o_flush           (flush),
+      .i_unit_idle       (unit_idle),
+      .o_clk_force       (clk_force),
+      .i_read_error      (read_error),
+      .i_write_error     (write_error),
+      .i_report_valid    (report_valid),
+      .i_report          (report),
+      .o_ring_base       (ring_base),
+      .o_ring_size       (ring_size),
+      .o_ring_rdptr      (ring_rdptr),
+      .o_ring_rdptr_moved(ring_rdptr_moved),
+      .o_ring_restart    (ring_restart),
+      .i_ring_wrptr      (ring_wrptr)
   );
 
   initial clk = 1'b0;
@@ -248,34 +250,35 @@ module tb_regs;
   tb_regs_model #(
       .MAX_WIDTH(MAX_WIDTH)
   ) model (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (apb.psel),
-      .penable     (bus_penable),
-      .pwrite      (apb.pwrite),
-      .paddr       (apb.paddr),
-      .pwdata      (apb.pwdata),
-      .pstrb       (apb.pstrb),
-      .prdata      (apb.prdata),
-      .pready      (apb.pready),
-      .pslverr     (apb.pslverr),
-      .irq         (irq),
-      .jobs        (jobs),
-      .start_valid (start_valid),
-      .start_ready (start_ready),
-      .start_frame (start_frame),
-      .flush       (flush),
-      .unit_idle   (unit_idle),
-      .clk_force   (clk_force),
-      .read_error  (read_error),
-      .write_error (write_error),
-      .report_valid(report_valid),
-      .report      (report),
-      .ring_base   (ring_base),
-      .ring_size   (ring_size),
-      .ring_rdptr  (ring_rdptr),
-      .ring_restart(ring_restart),
-      .ring_wrptr  (ring_wrptr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (apb.psel),
+      .penable         (bus_penable),
+      .pwrite          (apb.pwrite),
+      .paddr           (apb.paddr),
+      .pwdata          (apb.pwdata),
+      .pstrb           (apb.pstrb),
+      .prdata          (apb.prdata),
+      .pready          (apb.pready),
+      .pslverr         (apb.pslverr),
+      .irq             (irq),
+      .jobs            (jobs),
+      .start_valid     (start_valid),
+      .start_ready     (start_ready),
+      .start_frame     (start_frame),
+      .flush           (flush),
+      .unit_idle       (unit_idle),
+      .clk_force       (clk_force),
+      .read_error      (read_error),
+      .write_error     (write_error),
+      .report_valid    (report_valid),
+      .report          (report),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_rdptr      (ring_rdptr),
+      .ring_rdptr_moved(ring_rdptr_moved),
+      .ring_restart    (ring_restart),
+      .ring_wrptr      (ring_wrptr)
   );
 
   // monitors
@@ -283,6 +286,7 @@ module tb_regs;
   int unsigned abort_lengths[$];
   int unsigned flush_run;
   int unsigned restarts;
+  int unsigned rdptr_moves;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,6 +300,9 @@ module tb_regs;
       end
       if (ring_restart) begin
         restarts <= restarts + 1;
+      end
+      if (ring_rdptr_moved) begin
+        rdptr_moves <= rdptr_moves + 1;
       end
     end
   end
@@ -675,18 +682,28 @@ module tb_regs;
         32'h0000_1001
     };
     int unsigned restarts_before;
+    int unsigned moves_before;
 
     $display("step: ring registers");
     reset_dut();
     manual_wrptr <= 32'h0000_1234;
     expect_reg(ADDR_RING_WRPTR, 32'h0000_1234);
 
+    moves_before = rdptr_moves;
     write_reg(ADDR_RING_RDPTR, 32'd100);
+    expect_reg(ADDR_RING_RDPTR, 32'd100);
+    check_eq("read pointer moves after a new value", rdptr_moves - moves_before, 1);
     restarts_before = restarts;
+    moves_before    = rdptr_moves;
     write_reg(ADDR_RING_BASE, 32'h8000_0040);
     expect_reg(ADDR_RING_BASE, 32'h8000_0040);
     expect_reg(ADDR_RING_RDPTR, 32'h0, "read pointer after a base write");
     check_eq("restart pulses after a base write", restarts - restarts_before, 1);
+    check_eq("read pointer moves after a base write", rdptr_moves - moves_before, 1);
+    moves_before = rdptr_moves;
+    write_reg(ADDR_RING_BASE, 32'h8000_0040);
+    expect_reg(ADDR_RING_RDPTR, 32'h0);
+    check_eq("read pointer moves after a base write at 0", rdptr_moves - moves_before, 0);
     write_reg(ADDR_RING_BASE, 32'h8000_0020, 1);
     write_reg(ADDR_RING_BASE, 32'h0000_0001, 1);
     expect_reg(ADDR_RING_BASE, 32'h8000_0040, "base after refused writes");
@@ -713,6 +730,16 @@ module tb_regs;
     expect_reg(ADDR_RING_RDPTR, 32'hFFF);
     write_reg(ADDR_RING_RDPTR, 32'h800);
     expect_reg(ADDR_RING_RDPTR, 32'h800);
+    moves_before = rdptr_moves;
+    write_reg(ADDR_RING_RDPTR, 32'h800);
+    write_reg(ADDR_RING_RDPTR, 32'h1000, 1);
+    expect_reg(ADDR_RING_RDPTR, 32'h800);
+    check_eq("read pointer moves after an unchanged value and a refused write",
+             rdptr_moves - moves_before, 0);
+    write_reg(ADDR_RING_RDPTR, 32'h801);
+    expect_reg(ADDR_RING_RDPTR, 32'h801);
+    check_eq("read pointer moves after a new value", rdptr_moves - moves_before, 1);
+    write_reg(ADDR_RING_RDPTR, 32'h800);
 
     // configuration with a job allocated
     write_job(baseline_job());

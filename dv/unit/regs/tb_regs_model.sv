@@ -30,6 +30,7 @@ module tb_regs_model
     input logic          [    ADDR_W-1:0] ring_base,
     input logic          [          31:0] ring_size,
     input logic          [          31:0] ring_rdptr,
+    input logic                           ring_rdptr_moved,
     input logic                           ring_restart,
     input logic          [          31:0] ring_wrptr
 );
@@ -94,6 +95,7 @@ module tb_regs_model
   logic        [ 4:0] error_bits;
   bit                 irq_out;
   bit                 restart;
+  bit                 rdptr_moved;
   bit                 aborting;
   int unsigned        abort_age;
   logic        [ 2:0] abort_status;
@@ -177,6 +179,7 @@ module tb_regs_model
     error_bits    = 0;
     irq_out       = 0;
     restart       = 0;
+    rdptr_moved   = 0;
     aborting      = 0;
     abort_age     = 0;
     abort_status  = 3'd2;
@@ -437,6 +440,9 @@ module tb_regs_model
     if (ring_size !== rw[ADDR_RING_SIZE]) mismatch("o_ring_size");
     if (ring_rdptr !== rw[ADDR_RING_RDPTR]) mismatch("o_ring_rdptr");
     if (ring_restart !== restart) mismatch($sformatf("o_ring_restart %0b", ring_restart));
+    if (ring_rdptr_moved !== rdptr_moved) begin
+      mismatch($sformatf("o_ring_rdptr_moved %0b, expected %0b", ring_rdptr_moved, rdptr_moved));
+    end
 
     next = aborting ? -1 : next_start();
     if (start_valid !== (next >= 0)) begin
@@ -510,6 +516,7 @@ module tb_regs_model
     logic        [ 4:0] error_clear;
     int                 next;
     logic        [11:0] addr;
+    logic        [31:0] rdptr_before;
     int unsigned        report_job;
 
     addr = paddr;
@@ -550,18 +557,20 @@ module tb_regs_model
     end
     irq_set = {abort_end, error_set != 0, report_take || filled};
     if ((irq_set & irq_clear) != 0 || (error_set & error_clear) != 0) w1c_races++;
-    irq_out    = (irq_status & rw[ADDR_IRQ_ENABLE][2:0]) != 0;
-    irq_status = (irq_status & ~irq_clear) | irq_set;
-    error_bits = (error_bits & ~error_clear) | error_set;
+    irq_out      = (irq_status & rw[ADDR_IRQ_ENABLE][2:0]) != 0;
+    irq_status   = (irq_status & ~irq_clear) | irq_set;
+    error_bits   = (error_bits & ~error_clear) | error_set;
 
     // register writes
-    restart    = write_ok && (addr == ADDR_RING_BASE || addr == ADDR_RING_SIZE);
+    rdptr_before = rw[ADDR_RING_RDPTR];
+    restart      = write_ok && (addr == ADDR_RING_BASE || addr == ADDR_RING_SIZE);
     if (write_ok && rw_mask.exists(addr)) begin
       rw[addr] = pwdata & rw_mask[addr];
     end
     if (restart) begin
       rw[ADDR_RING_RDPTR] = 0;
     end
+    rdptr_moved = rw[ADDR_RING_RDPTR] != rdptr_before;
 
     // queue
     if (push_try && !push_ok) refused_pushes++;
