@@ -1338,9 +1338,9 @@ issued, an address, data beat or response handshake, a frame report, an error pu
 needs no clock. The clock
 stays stopped while a slice waits for coder bytes, while bytes wait behind a full FIFO or a
 stalled AXI channel, and while a chunk waits for ring space. The free space is recomputed from
-``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer whenever
-the read pointer differs from the one last sampled, and for the following cycle in which the
-free count catches up.
+``i_ring_rdptr`` two cycles behind it, so a chunk that waits for space wakes the writer in the
+cycle in which ``i_ring_rdptr_moved`` is high and keeps the clock for the following cycle, in
+which the free count catches up.
 
 The header bit accumulator loads only when a field is placed or a byte leaves it. The registers
 below load in every clocked cycle.
@@ -1355,36 +1355,47 @@ Register                                          Module            Reason
 ``write_error_r``                                                   and error pulses
 ================================================= ================= ==========================
 
-``gap_r``, ``free_r`` and ``rdptr_r`` load in every cycle in which a chunk is offered, because
-the host may move its read pointer in any cycle. The wake-up compares ``i_ring_rdptr`` with
-``rdptr_r`` and not the free space with ``gap_r``, so that no adder lies on the path from
-``i_ring_rdptr`` to ``o_busy``. The hold after a burst is issued covers the move of the issue
-point.
+``gap_r``, ``free_r`` and ``rdptr_r`` load in every clocked cycle in which a chunk is offered,
+because the host may move its read pointer in any cycle. The wake-up takes
+``i_ring_rdptr_moved``, a register output of ``alr_regs`` (see Interface, Units and the job
+queue), so no path runs from ``i_ring_rdptr`` to ``o_busy``. A compare of ``i_ring_rdptr`` with
+``rdptr_r`` only sets ``free_stale_r`` for the cycle after the move.
+
+No move is lost. ``o_busy`` is high in the cycle of the pulse, and the clock gate latches its
+enable in that cycle, so ``gap_r`` and ``rdptr_r`` load the new pointer on the edge that ends it.
+``free_stale_r`` then keeps the clock for one more edge, on which ``free_r`` follows ``gap_r``. A
+move while no chunk is offered, or during the two-cycle hold after a chunk arrives or a burst is
+issued, is covered by the hold, because the three registers load on both of its edges. Once the
+hold has ended, ``rdptr_r`` holds the pointer of the last edge, and the pointer cannot have moved
+since without a pulse that would have woken the writer, so the compare sees a move in exactly
+the cycles in which the pulse is high. An assertion checks that the pulse is high whenever the
+compare sees a move once the hold has ended.
 
 Writer timing
 ~~~~~~~~~~~~~
 
-``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same conditions as
+``alr_nal`` was synthesized alone with ``make synth SYN_UNIT=nal``, under the same constraints as
 the coder, on the present RTL.
 
 ============================================= =========================== ===============
 Endpoints                                     Block                       Setup slack
 ============================================= =========================== ===============
-Sequencing, count stages and output ports     ``alr_nal``                 +153.2 ps
-Burst issue, responses and reports            ``u_axi``                   +662.1 ps
+Sequencing, count stages and output ports     ``alr_nal``                 +206.5 ps
+Burst issue, responses and reports            ``u_axi``                   +726.8 ps
 Beat assembler                                ``u_beat``                  +561.9 ps
 Beat FIFO                                     ``u_beat_fifo``             +704.2 ps
 Escaper and its byte counts                   ``u_epb``                   +661.4 ps
 Header generator                              ``u_hdr``                   +659.2 ps
 ============================================= =========================== ===============
 
-The worst path runs from ``i_ring_rdptr`` through the compare with the last sampled read
-pointer, which wakes the writer when the host frees ring space, and the OR of the busy terms to
-``o_busy``, port to port, so it has only 40% of the period. Inside ``alr_top`` both ends are
-registers. The netlist has 31,875 cells and 4,322 um2.
+The worst path runs from the kind of the coder's item (``i_out_item[126]``) through the slice
+start decode, the busy of ``u_hdr`` and the OR of the busy terms to ``o_busy``, port to port, so
+it has only 40% of the period. Inside ``alr_top`` both ends are registers. No path runs from
+``i_ring_rdptr`` to ``o_busy``, and the wake-up from ``i_ring_rdptr_moved`` has +406.0 ps. The
+netlist has 31,928 cells and 4,328 um2.
 
-Every other input reaches ``o_busy`` through a handshake or a decode of a few gates and that
-OR. The beat assembler gates its take with ``i_flush`` and leaves its ready alone, and the header
+Every input reaches ``o_busy`` through a handshake or a decode of a few gates and that OR. The
+beat assembler gates its take with ``i_flush`` and leaves its ready alone, and the header
 generator applies a start after its step logic, so that ``i_flush`` and the coder's item do not
 run through the escaper and the header steps into ``o_busy``.
 
@@ -1407,7 +1418,8 @@ busy flags, write pointer, reports and error pulses, and the same address or wri
 it is valid. In every cycle outside reset ``o_write_error`` must be high exactly when a write
 response with BRESP bit 1 was taken in the cycle before. The host's read pointer reaches both
 writers after random holds of up to 40 cycles, so a chunk that waits for ring space often sees
-a single move of it.
+a single move of it. Both writers get ``i_ring_rdptr_moved`` by the rule of ``alr_regs``, high
+in the first cycle that shows a new pointer.
 
 Every slice carries one mark per macroblock, at random byte positions and with random tails and
 bin counts, some carrying bytes and some not, and the last one after the last byte. The

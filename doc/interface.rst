@@ -653,33 +653,38 @@ Units and the job queue
 Inside the block, alr_regs holds the queue and offers the oldest allocated job that has not
 started to alr_fetch. The signals below form the contract between the queue and the units.
 
-==================== ===================================================================
-Signal               Rule
-==================== ===================================================================
-``o_jobs``           Entry of every job slot. It is written at the push and does not
-                     change while the slot is allocated.
-``o_start_valid``    The oldest allocated job that has not started, never during an abort.
-                     Held with a stable ``o_start_frame`` until ``i_start_ready``, unless an
-                     abort begins.
-``o_start_frame``    Job slot and ``frame_seq``, the count of started frames modulo 4. It
-                     restarts at 0 after reset and after an abort.
-``i_report_valid``   One cycle per frame, for a started job without a report, after every
-                     write response of the frame. Ignored while ``o_flush`` is high.
-``i_read_error``     High in every cycle in which ``alr_fetch`` takes a read data beat with
-                     RRESP[1] set, also during an abort and after an earlier error of the
-                     frame. Every such cycle sets ERROR.READ_BUS_ERROR and IRQ_STATUS.ERROR,
-                     and outside an abort starts one.
-``i_write_error``    High for one cycle after every write response with BRESP[1] set that
-                     ``alr_nal`` takes, also during an abort and after an earlier error of
-                     the frame, with the same effect on ERROR.WRITE_BUS_ERROR
-``o_flush``          High during an abort, at least two cycles
-``i_unit_idle``      One bit per unit in CLK_FORCE order, high when the unit has nothing in
-                     flight. ``o_flush`` falls after the first cycle, from the second cycle
-                     of the abort on, in which every bit is high.
-``o_ring_restart``   High for one cycle after an accepted RING_BASE or RING_SIZE write, with
-                     the new values already on ``o_ring_base`` and ``o_ring_size``
-``o_ring_rdptr``     RING_RDPTR, new values one cycle after the write
-==================== ===================================================================
+====================== ===================================================================
+Signal                 Rule
+====================== ===================================================================
+``o_jobs``             Entry of every job slot. It is written at the push and does not
+                       change while the slot is allocated.
+``o_start_valid``      The oldest allocated job that has not started, never during an abort.
+                       Held with a stable ``o_start_frame`` until ``i_start_ready``, unless an
+                       abort begins.
+``o_start_frame``      Job slot and ``frame_seq``, the count of started frames modulo 4. It
+                       restarts at 0 after reset and after an abort.
+``i_report_valid``     One cycle per frame, for a started job without a report, after every
+                       write response of the frame. Ignored while ``o_flush`` is high.
+``i_read_error``       High in every cycle in which ``alr_fetch`` takes a read data beat with
+                       RRESP[1] set, also during an abort and after an earlier error of the
+                       frame. Every such cycle sets ERROR.READ_BUS_ERROR and IRQ_STATUS.ERROR,
+                       and outside an abort starts one.
+``i_write_error``      High for one cycle after every write response with BRESP[1] set that
+                       ``alr_nal`` takes, also during an abort and after an earlier error of
+                       the frame, with the same effect on ERROR.WRITE_BUS_ERROR
+``o_flush``            High during an abort, at least two cycles
+``i_unit_idle``        One bit per unit in CLK_FORCE order, high when the unit has nothing in
+                       flight. ``o_flush`` falls after the first cycle, from the second cycle
+                       of the abort on, in which every bit is high.
+``o_ring_restart``     High for one cycle after an accepted RING_BASE or RING_SIZE write, with
+                       the new values already on ``o_ring_base`` and ``o_ring_size``
+``o_ring_rdptr``       RING_RDPTR, new values one cycle after the write
+``o_ring_rdptr_moved`` Outside reset and the first cycle after it, high in exactly the cycles
+                       in which ``o_ring_rdptr`` differs from its value in the cycle before,
+                       one cycle after an accepted RING_RDPTR write of a new value or a
+                       RING_BASE or RING_SIZE write that clears a nonzero pointer. A write of
+                       the value already held gives no pulse. A reset clears it.
+====================== ===================================================================
 
 Requests that meet
 ------------------
