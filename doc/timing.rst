@@ -102,9 +102,11 @@ There is no multicycle path and no other false path.
 Whole design
 ------------
 
-``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was run on the present
-RTL (commit dd49c99). The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run
-was at nice level 5 on the shared eight-core machine under a load of 2 to 6, beside a second
+``make synth`` of ``alr_top`` at MAX_WIDTH 7680 and READ_OUTSTANDING 8 was run on the RTL of
+commit dd49c99. Since then only the read pointer move register of ``alr_regs``, on which
+``alr_nal`` wakes, has changed in the design, and the whole design has not been synthesized
+again. The memory of the flow was capped at 16 GB by ``prlimit --as`` and the run was at nice
+level 5 on the shared eight-core machine under a load of 2 to 6, beside a second
 whole-design synthesis, the test suite, a gate-level run and a run of ``.ci/run``. Synthesis took
 2 hours 10 minutes, most of it in the mapping by ABC, which handles the kept modules one at a
 time, with a peak of 5.7 GB. The timing report took 3 minutes.
@@ -207,7 +209,7 @@ runs between registers of two units. The figures below are measured with
 Unit            Cells    Area (µm²)   Worst setup  Worst path
                                       slack (ps)
 =============== ======== ============ ============ ================================================
-``alr_regs``    19,466   2,603        +118.3       ``i_pwdata[1]`` to ``value_ok_r``
+``alr_regs``    19,126   2,579        +298.7       ``i_pwdata[0]`` to ``value_ok_r``
 ``alr_fetch``   39,506   130,845      +77.4        ``i_chroma_rb_addr[13]`` to
                                                    ``o_chroma_rb_ready`` through the row buffer
                                                    arbiter
@@ -219,8 +221,8 @@ Unit            Cells    Area (µm²)   Worst setup  Worst path
                                                    input select and multiply
                                                    (``u_quant/product_r``)
 ``alr_nbr``     2,196    8,544        +287.2       ``i_cd_req[25]`` to ``o_luma_wr_ready``
-``alr_nal``     31,875   4,322        +153.2       ``i_ring_rdptr[21]`` to ``o_busy`` through the
-                                                   read pointer compare of ``u_axi``
+``alr_nal``     31,928   4,328        +206.5       ``i_out_item[126]`` to ``o_busy`` through the
+                                                   slice start decode
 ``alr_cabac``   151,511  21,391       +40.7        ``i_reg_entries`` through the lane select
                                                    and the context read into the entries of
                                                    ``u_hpc.u_window``
@@ -238,13 +240,15 @@ register runs from ``i_rb_data`` to the source row sums (``u_load/sum_right_r``)
 ``alr_fd`` had 165,864 cells and +139.9 ps on the same path before the luma record changed.
 
 The ``alr_regs``, ``alr_fetch``, ``alr_nal`` and ``alr_cabac`` rows are the present RTL. The
-first three runs were made one after the other at nice level 5, beside a whole-design synthesis
-and the layout of ``alr_regs``, under a load of 8 to 12, and took 4, 1.5 and 1.5 minutes. The
-``alr_cabac`` run, at normal priority beside two whole-design syntheses and the test suite,
-took 10 minutes. In ``alr_fetch``
-and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few gates,
-apart from the read pointer compare of ``alr_nal_axi``, which wakes the writer when the host frees
-ring space. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone.
+``alr_fetch`` run was made at nice level 5, beside a whole-design synthesis and the layout of
+``alr_regs``, under a load of 8 to 12, and took 1.5 minutes. The ``alr_cabac`` run, at normal
+priority beside two whole-design syntheses and the test suite, took 10 minutes. The ``alr_nal``
+and ``alr_regs`` runs were made one after the other at nice level 10, beside unit tests and
+layouts of other blocks, under a load of 9 to 12, and took 2 and 2.5 minutes. In ``alr_fetch``
+and ``alr_nal`` no input reaches ``o_busy`` through more than a handshake or decode of a few
+gates. ``alr_nal`` wakes on the registered read pointer move of ``alr_regs``, so it has no path
+from ``i_ring_rdptr`` to ``o_busy``, and the path from ``i_ring_rdptr_moved`` to ``o_busy`` has
++406.0 ps. ``alr_cabac`` gives stage 3 its clock from the state of stage 3 alone.
 
 The other units were timed alone by the same target on earlier RTL. ``alr_se`` with the run-long
 wait +147.4 ps (518,037 cells), and ``alr_rc`` +47.1 ps (``i_bits`` to ``total_r``). The
@@ -253,7 +257,9 @@ slack fell from +144.7 ps, and the cause has not been traced.
 
 In ``alr_regs`` the idle flags of the units are registered before STATUS.BUSY, so no path runs
 from ``i_unit_idle`` to ``o_prdata``. The worst path is the compare of a written RING_RDPTR value
-with RING_SIZE in the setup phase.
+with RING_SIZE in the setup phase. Its slack was +118.3 ps in the run before the read pointer
+move was added, although its logic has not changed. The register of ``o_ring_rdptr_moved`` has
++607.0 ps.
 
 Pipelining for timing
 ---------------------
@@ -493,8 +499,9 @@ The second attempts ran on the RTL in which no input reached ``o_busy`` through 
 handshake or a decode of a few gates (see Units alone). For ``alr_nal`` that RTL kept the
 writer's clock while a chunk waited for ring space, so that the read pointer reached only
 ``gap_r``. That form lost two slice NAL units in ``nal.bursty`` with ``SEED=3`` and was
-withdrawn, so the present ``alr_nal`` again wakes on a compare of ``i_ring_rdptr`` with its last
-sample, and the second layout of ``alr_nal`` is not of the present RTL. They ran the flow of ``make pnr`` with the
+withdrawn. The writer then woke on a compare of ``i_ring_rdptr`` with its last sample, until
+that compare was replaced by the registered move pulse of ``alr_regs`` (see Units alone), so
+neither layout of ``alr_nal`` is of the present RTL. They ran the flow of ``make pnr`` with the
 same variables in two parts, at nice level 10 with ``JOBS=2``, under a load average between 10
 and 20. Up to global routing the two blocks ran side by side, with the memory capped at 5.5 GB
 for ``alr_nal`` and 6 GB for ``alr_fetch``. The rest of ``alr_nal`` then ran alone under 11 GB,
@@ -521,13 +528,13 @@ stopped. Its slew repair inserted 305 buffers on 215 nets, and detailed placemen
 one of them, on a net of the first row buffer bank (``u_rowbuf/g_bank[0].u_ram``), so the flow
 stopped with DPL-0036 after 18 minutes of global routing.
 
-``alr_regs`` is laid out on the present RTL and settings, with the refusal of an access phase
-that crosses a reset and the registered idle flags. It has 19,466 cells after synthesis. Clock
-tree synthesis found 340 hold endpoints and met hold with the 10 ps margin by inserting 323
-buffers, and global routing added one. The detailed router found 4,161 violations after its first
-pass and none after its fourth. On the routed layout the worst setup path at WC runs from
-``i_pwdata[1]`` to ``value_ok_r``. The run was made at nice level 5 with ``JOBS=3`` and the
-memory of the flow capped at 15 GB, beside a whole-design synthesis.
+``alr_regs`` is laid out on the present settings and on the RTL before ``o_ring_rdptr_moved`` was
+added, with the refusal of an access phase that crosses a reset and the registered idle flags. It
+had 19,466 cells after synthesis. Clock tree synthesis found 340 hold endpoints and met hold with
+the 10 ps margin by inserting 323 buffers, and global routing added one. The detailed router found
+4,161 violations after its first pass and none after its fourth. On the routed layout the worst
+setup path at WC runs from ``i_pwdata[1]`` to ``value_ok_r``. The run was made at nice level 5 with
+``JOBS=3`` and the memory of the flow capped at 15 GB, beside a whole-design synthesis.
 
 The range stage was run twice, with 4,090 cells after synthesis in the first run and 4,175 in
 the second, both at nice level 5 with ``JOBS=2`` under a load of about 20. The first run, with
@@ -553,12 +560,13 @@ The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory m
      - Cells
      - Reason
    * - ``alr_nal``
-     - 31,875
-     - Not finished after two attempts. The second was stopped by the kernel in the second pass of
-       detailed routing, when the shared machine ran out of memory with 9.0 GiB resident in the
-       router, below its 11 GB cap. Its first pass ended with 7,165 violations. No setup or hold
-       endpoint failed after global routing (worst WC setup +18.3 ps). The first attempt ran out of
-       the 8 GiB memory cap in its first routing pass, after missing setup by 66.7 ps on ``o_busy``.
+     - 31,928
+     - Not laid out on the present RTL. Both attempts ran on earlier forms, and neither finished.
+       The second was stopped by the kernel in the second pass of detailed routing, when the
+       shared machine ran out of memory with 9.0 GiB resident in the router, below its 11 GB cap.
+       Its first pass ended with 7,165 violations. No setup or hold endpoint failed after global
+       routing (worst WC setup +18.3 ps). The first attempt ran out of the 8 GiB memory cap in its
+       first routing pass, after missing setup by 66.7 ps on ``o_busy``.
    * - ``alr_fetch`` at MAX_WIDTH 1920
      - 21,595, from the synthesis step of ``make pnr`` (39,506 at MAX_WIDTH 7680)
      - Not finished after two attempts. The second stopped in global routing, where detailed
@@ -604,10 +612,11 @@ Not run
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
-* Placement, routing and the fast corner were completed with the present settings on ``alr_regs``,
-  ``alr_rc`` and ``alr_nbr``, which pass. An earlier run completed them on the range stage of
-  ``alr_cabac_hpc``, without the hold margin. The second attempt at ``alr_nal`` was stopped by the
-  kernel in detailed routing when the machine ran out of memory, and that at ``alr_fetch`` at
-  MAX_WIDTH 1920 stopped in global routing with a placement error. The bin window of
-  ``alr_cabac_hpc`` was not started (see Layout), and the range stage was not repeated with the
-  present settings. The gate-level simulation of the synthesized netlists is described in the verification manual.
+* Placement, routing and the fast corner were completed with the present settings on ``alr_regs``
+  (on the RTL before ``o_ring_rdptr_moved``), ``alr_rc`` and ``alr_nbr``, which pass. An earlier run
+  completed them on the range stage of ``alr_cabac_hpc``, without the hold margin. The second
+  attempt at ``alr_nal`` was stopped by the kernel in detailed routing when the machine ran out of
+  memory, and that at ``alr_fetch`` at MAX_WIDTH 1920 stopped in global routing with a placement
+  error. The bin window of ``alr_cabac_hpc`` was not started (see Layout), and the range stage was
+  not repeated with the present settings. The gate-level simulation of the synthesized netlists is
+  described in the verification manual.

@@ -2740,9 +2740,10 @@ a step runs past ``GLS_TIMEOUT`` (3,600 s by default). A unit name without a set
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Results of ``make gls`` at this revision. The netlists of ``alr_regs``, ``alr_nal``,
-``alr_fetch`` and ``alr_cabac`` were synthesized from the present RTL for these runs, and these
-four units were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
+Results of ``make gls``. The netlists of ``alr_fetch`` and ``alr_cabac`` were synthesized from
+the present RTL for these runs, and those of ``alr_regs`` and ``alr_nal`` from the RTL before
+``alr_regs`` registered the read pointer move on which ``alr_nal`` now wakes. These four units
+were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
 ``alr_nal`` and ``alr_fetch`` were run over their whole case with ``GLS_CYCLES=0``. The rows of
 the other units come from earlier runs, whose netlists were synthesized from RTL that has not
 changed since in anything synthesis reads. A run of fewer cycles than its case replays the first

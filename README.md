@@ -147,12 +147,13 @@ QP 12, 22, 27, 37 and 51.
 Worst setup slack at the slow corner (WC) against the 1.876 ns period, after synthesis and
 before placement (`doc/timing.rst`). A unit alone is timed with 30% of the period as the delay
 on each of its ports. Hold is not meaningful before the clock tree is built. The whole-design
-row is the present RTL, and the unit rows name the state of the RTL they were taken on.
+row predates the read pointer move register of `alr_regs`, on which `alr_nal` now wakes, and the
+unit rows name the state of the RTL they were taken on.
 
 | Block | Worst setup slack | Measured by |
 | --- | --- | --- |
 | `alr_top` at MAX_WIDTH 7680 and READ_OUTSTANDING 8, whole design, 1,775,496 cells, 108 macros | +78.0 ps, in `alr_rec` | `make synth` |
-| `alr_regs`, idle flags registered before STATUS.BUSY, 19,466 cells | +118.3 ps | `make synth SYN_UNIT=regs` |
+| `alr_regs`, idle flags registered before STATUS.BUSY, read pointer move registered, 19,126 cells | +298.7 ps | `make synth SYN_UNIT=regs` |
 | `alr_fetch`, no input path to `o_busy` through the arbiter, 39,506 cells | +77.4 ps | `make synth SYN_UNIT=fetch` |
 | `alr_cd`, 84,913 cells | +329.2 ps | `make synth SYN_UNIT=cd` |
 | `alr_rc` | +47.1 ps | `make synth SYN_UNIT=rc` |
@@ -162,7 +163,7 @@ row is the present RTL, and the unit rows name the state of the RTL they were ta
 | `alr_nbr` | +287.2 ps | `make synth SYN_UNIT=nbr` |
 | `alr_se`, with the run-long wait, 518,037 cells | +147.4 ps | `make synth SYN_UNIT=se` |
 | `alr_cabac`, front with its head register, 151,511 cells | +40.7 ps | `make synth SYN_UNIT=cabac` |
-| `alr_nal`, 31,875 cells | +153.2 ps, `i_ring_rdptr` to `o_busy` | `make synth SYN_UNIT=nal` |
+| `alr_nal`, waking on the registered read pointer move, 31,928 cells | +206.5 ps, `i_out_item` to `o_busy` | `make synth SYN_UNIT=nal` |
 
 Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
 and no router DRC violation in the passing rows. Slacks are worst setup and hold, power is
@@ -171,7 +172,7 @@ OpenSTA's at WC for information (`doc/timing.rst`, Layout).
 | Block | Cells placed | WC setup / hold | BC setup / hold | Power | Result |
 | --- | --- | --- | --- | --- | --- |
 | `alr_rc` | 23,151 | +25.9 / +46.9 ps | +402.4 / +8.8 ps | 5.02 mW | pass |
-| `alr_regs` | 20,392 | +74.2 / +53.7 ps | +500.4 / +10.8 ps | 2.34 mW | pass |
+| `alr_regs`, before the read pointer move register | 20,392 | +74.2 / +53.7 ps | +500.4 / +10.8 ps | 2.34 mW | pass |
 | `alr_nbr`, second attempt | 6,016 | +61.8 / +93.8 ps | +400.7 / +3.7 ps | 10.00 mW | pass |
 | `alr_cabac_hpc_range` | 4,841 | +47.6 / +17.5 ps | +651.9 / -1.5 ps | 1.88 mW | fail, BC hold |
 
@@ -280,11 +281,13 @@ its reason.
   with eight.
 - `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc`, for `alr_nbr` in its second
   attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers) and for
-  `alr_regs` on the present RTL, with the figures of the layout table above. `alr_nal` has no finished layout after two attempts. The second, on a form of the RTL without
-  the path from `i_ring_rdptr` to `o_busy` that was later withdrawn (below), met setup and hold
-  after global routing (+18.3 ps at WC), and its router was killed by the kernel in its second
-  pass when the shared machine ran out of memory (9.0 GiB resident, 7,165 violations after the
-  first pass). `alr_fetch` at MAX_WIDTH
+  `alr_regs` on the RTL before its read pointer move register, with the figures of the layout
+  table above. The present `alr_regs` and `alr_nal` have not been laid out. `alr_nal` has no
+  finished layout. The second of two earlier attempts, on a form that kept the writer's clock
+  while a chunk waited for ring space (withdrawn after it lost two slice NAL units in
+  `nal.bursty` with `SEED=3`), met setup and hold after global routing (+18.3 ps at WC), and
+  its router was killed by the kernel in its second pass when the shared machine ran out of
+  memory (9.0 GiB resident, 7,165 violations after the first pass). `alr_fetch` at MAX_WIDTH
   1920 has no finished layout after two attempts. The `o_busy` paths are gone, but after clock
   tree synthesis three read readies miss WC setup by up to 140.1 ps (-412.5 ps in total) from
   the read addresses through the row-buffer arbiter to `o_cd_rb_ready`, port to port, which
@@ -293,25 +296,20 @@ its reason.
   `alr_cabac_hpc` missed BC hold by 1.5 ps in its second attempt, before the flow's 10 ps hold
   margin, and was not repeated. Its bin window was not laid out. The larger units are listed
   with their cell counts in `doc/timing.rst` (Layout).
-- The path from `i_ring_rdptr` through the read pointer compare of `alr_nal_axi` to `o_busy`
-  remains, port to port (66.7 ps short after global routing in the first layout of `alr_nal`;
-  inside `alr_top` it runs between registers and meets). A form that kept the writer's clock
-  while a chunk waited for ring space, so that the pointer reached only the free-space
-  registers, lost two slice NAL units of the stream in `nal.bursty` with `SEED=3` (113 of 115
-  NAL units found by ffmpeg) and was withdrawn before its cause was found. The present RTL
-  passes that case. `alr_fetch` asks for its clock while a queued beat waits for the row-buffer
-  arbiter and while an active line has a free burst slot, so `o_busy` stays high after a read
-  error until the abort.
-- Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch`
-  at MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
+- `alr_fetch` asks for its clock while a queued beat waits for the row-buffer arbiter and while
+  an active line has a free burst slot, so `o_busy` stays high after a read error until the
+  abort.
+- Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch` at
+  MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
-  netlists of `alr_regs`, `alr_nal`, `alr_fetch` and `alr_cabac` are of the present RTL. From X
-  none of these four has a payload output unknown while its valid is high, and each also passes
-  from random flop contents, `alr_nal` and `alr_fetch` over their whole cases. Replays cut short:
-  `alr_cd` 10,000 of 47,458 cycles, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole
-  cases would take about 80 min, 20 h and 2 h). `alr_chroma` and `alr_rec` pass only through the
-  replays from random flop contents. Four data outputs of `alr_chroma` are unknown in 68 cycles
-  with their valid high through comparator pessimism on the SAD of an unavailable plane mode. The
+  netlists of `alr_fetch` and `alr_cabac` are of the present RTL, and those of `alr_regs` and
+  `alr_nal` of the RTL before the read pointer move register. From X none of these four has a
+  payload output unknown while its valid is high, and each also passes from random flop
+  contents, `alr_nal` and `alr_fetch` over their whole cases. Replays cut short: `alr_cd` 10,000
+  of 47,458 cycles, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole cases would
+  take about 80 min, 20 h and 2 h). `alr_chroma` and `alr_rec` pass only through the replays
+  from random flop contents. Four data outputs of `alr_chroma` are unknown in 68 cycles with
+  their valid high through comparator pessimism on the SAD of an unavailable plane mode. The
   four data outputs of `alr_rec` are unknown in 309 of 396 such cycles, from an X that starts in
   `alr_rec_fwd`, and the cell that lets it through was not traced. `alr_rec` loads the written
   tag of `o_done` from an entry without reset on every commit-only report, which only reports
