@@ -2740,8 +2740,8 @@ a step runs past ``GLS_TIMEOUT`` (3,600 s by default). A unit name without a set
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Results of ``make gls``. The netlists of ``alr_fetch`` and ``alr_cabac`` were synthesized from
-the present RTL for these runs, and those of ``alr_regs`` and ``alr_nal`` from the RTL before
+Results of ``make gls``. The netlists of ``alr_regs``, ``alr_fetch`` and ``alr_cabac`` were
+synthesized from the present RTL for these runs, and that of ``alr_nal`` from the RTL before
 ``alr_regs`` registered the read pointer move on which ``alr_nal`` now wakes. These four units
 were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
 ``alr_nal`` and ``alr_fetch`` were run over their whole case with ``GLS_CYCLES=0``. The rows of
@@ -2764,12 +2764,12 @@ X with every control output known.
      - Cycles replayed
      - Result
    * - ``alr_regs``
-     - 19,466
+     - 19,126
      - ``regs.max_width_7680``
-     - 35,302, the whole case
-     - Pass. 1,214 of 1,248 output bits X before the first edge. No mismatch in 2,262 cycles
-       with ``o_start_valid`` high. 2,221 cycles have X bits on a wider output without a valid
-       of its own. Both replays from random contents pass too.
+     - 35,178, the whole case
+     - Pass. 1,215 of 1,249 output bits X before the first edge. No mismatch, and no payload bit
+       unknown while its valid is high. 2,239 cycles have X bits on a wider output without a
+       valid of its own. Both replays from random contents pass too.
    * - ``alr_rc``
      - 22,481
      - ``rc.default``
@@ -2847,11 +2847,11 @@ X with every control output known.
        from random contents have every control and payload bit known and equal to the RTL in
        all 396 compared cycles.
 
-Icarus run time and peak memory of the replays above. The rows of ``alr_regs``, ``alr_nal``,
-``alr_fetch`` were measured at a load of 4 to 13 on the machine's eight cores, beside a
-whole-design synthesis, that of ``alr_cabac`` at a load of 2 to 6 beside two whole-design
-syntheses and the test suite, and the others while other builds and layouts kept the load at
-8 to 25.
+Icarus run time and peak memory of the replays above. The rows of ``alr_nal`` and ``alr_fetch`` were
+measured at a load of 4 to 13 on the machine's eight cores, beside a whole-design synthesis, that of
+``alr_regs`` at nice level 10 under a load of 15 to 21 beside top-level tests and layouts of other
+blocks, that of ``alr_cabac`` at a load of 2 to 6 beside two whole-design syntheses and the test
+suite, and the others while other builds and layouts kept the load at 8 to 25.
 
 .. list-table::
    :header-rows: 1
@@ -2864,11 +2864,11 @@ syntheses and the test suite, and the others while other builds and layouts kept
      - Memory
      - Replay rate
    * - ``alr_regs``
-     - 1 s
-     - 1 s
-     - 100 s
-     - 76 MB
-     - 353 cycles/s, and 73 s for each replay from random contents with 85 MB
+     - 9 s
+     - 10 s
+     - 926 s
+     - 75 MB
+     - 38 cycles/s, and 494 s and 406 s with 84 MB for the two replays from random contents
    * - ``alr_rc``
      - 3 s
      - 2 s

@@ -302,7 +302,7 @@ its reason.
 - Gate-level simulation (`make gls`) passes for `alr_regs`, `alr_rc`, `alr_nbr`, `alr_fetch` at
   MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
-  netlists of `alr_fetch` and `alr_cabac` are of the present RTL, and those of `alr_regs` and
+  netlists of `alr_regs`, `alr_fetch` and `alr_cabac` are of the present RTL, and that of
   `alr_nal` of the RTL before the read pointer move register. From X none of these four has a
   payload output unknown while its valid is high, and each also passes from random flop
   contents, `alr_nal` and `alr_fetch` over their whole cases. Replays cut short: `alr_cd` 10,000
