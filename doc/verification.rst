@@ -2742,8 +2742,10 @@ Gate-level results
 
 Results of ``make gls``. The netlists of ``alr_regs``, ``alr_fetch`` and ``alr_cabac`` were
 synthesized from the present RTL for these runs, and that of ``alr_nal`` from the RTL before
-``alr_regs`` registered the read pointer move on which ``alr_nal`` now wakes. These four units
-were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
+``alr_regs`` registered the read pointer move on which ``alr_nal`` now wakes. The netlist of the
+present ``alr_nal`` (31,928 cells) was replayed only over the first 40,000 cycles of ``nal.stall``,
+from X and from two random contents, and passed with no mismatch and no unknown payload. These
+four units were run with ``GLS_SEEDED=1``, so they were also replayed from random contents.
 ``alr_nal`` and ``alr_fetch`` were run over their whole case with ``GLS_CYCLES=0``. The rows of
 the other units come from earlier runs, whose netlists were synthesized from RTL that has not
 changed since in anything synthesis reads. A run of fewer cycles than its case replays the first

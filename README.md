@@ -303,21 +303,21 @@ its reason.
   MAX_WIDTH 1920, `alr_nal`, `alr_cd`, `alr_cabac`, `alr_chroma`, `alr_fd`, `alr_se` and
   `alr_rec`. Each netlist, started from X, leaves reset with every control output known. The
   netlists of `alr_regs`, `alr_fetch` and `alr_cabac` are of the present RTL, and that of
-  `alr_nal` of the RTL before the read pointer move register. From X none of these four has a
-  payload output unknown while its valid is high, and each also passes from random flop
-  contents, `alr_nal` and `alr_fetch` over their whole cases. Replays cut short: `alr_cd` 10,000
-  of 47,458 cycles, `alr_se` 2,000 of 127,915 and `alr_rec` 400 of 18,613 (whole cases would
-  take about 80 min, 20 h and 2 h). `alr_chroma` and `alr_rec` pass only through the replays
-  from random flop contents. Four data outputs of `alr_chroma` are unknown in 68 cycles with
-  their valid high through comparator pessimism on the SAD of an unavailable plane mode. The
-  four data outputs of `alr_rec` are unknown in 309 of 396 such cycles, from an X that starts in
-  `alr_rec_fwd`, and the cell that lets it through was not traced. `alr_rec` loads the written
-  tag of `o_done` from an entry without reset on every commit-only report, which only reports
-  with `written` set are read for, so that word is not fully defined while its valid is high.
-  `alr_top` was not simulated at gate level, so the top-level gate-level test of the
-  requirements is not done. The Icarus compiler needs about 18 GB for the 1.77 million cells of
-  the whole-design netlist (it stopped at 16 GB), above the 12 GiB one job may take on the
-  shared build machine.
+  `alr_nal` of the RTL before the read pointer move register (the present `alr_nal` passes the
+  first 40,000 cycles of its case). From X none of these four has a payload output unknown while
+  its valid is high, and each also passes from random flop contents, `alr_nal` and `alr_fetch`
+  over their whole cases. Replays cut short: `alr_cd` 10,000 of 47,458 cycles, `alr_se` 2,000 of
+  127,915 and `alr_rec` 400 of 18,613 (whole cases would take about 80 min, 20 h and 2 h).
+  `alr_chroma` and `alr_rec` pass only through the replays from random flop contents. Four data
+  outputs of `alr_chroma` are unknown in 68 cycles with their valid high through comparator
+  pessimism on the SAD of an unavailable plane mode. The four data outputs of `alr_rec` are
+  unknown in 309 of 396 such cycles, from an X that starts in `alr_rec_fwd`, and the cell that
+  lets it through was not traced. `alr_rec` loads the written tag of `o_done` from an entry
+  without reset on every commit-only report, which only reports with `written` set are read for,
+  so that word is not fully defined while its valid is high. `alr_top` was not simulated at gate
+  level, so the top-level gate-level test of the requirements is not done. The Icarus compiler
+  needs about 18 GB for the 1.77 million cells of the whole-design netlist (it stopped at
+  16 GB), above the 12 GiB one job may take on the shared build machine.
 - `.ci/run` took 53 min 6 s on a clean clone at commit `2808098` with an empty HOME and nothing
   else running on the eight-core build machine, above its 45-minute limit. It passed (96 tests,
   24 formal jobs, 82 mutant rows). An earlier run at commit `8460212` took 28 min 31 s, and the
