@@ -100,7 +100,16 @@ synth:
 	grep "Chip area for top module" $$stat || grep "Chip area for module '.alr_$(SYN_UNIT)'" $$stat
 
 # place and route at both corners, one block after another: make pnr PNR_UNIT=regs
-PNR_UNITS ?= regs cabac_hpc_range nbr cabac_hpc_window rc fetch nal
+# Units past 40,000 cells are laid out as their parts, named after the module without alr_.
+PNR_UNITS ?= regs rc nbr nal fetch \
+  cd_load cd_mbprep cd_blkprep cd_engine cd_rank cd_decide \
+  fd_fetch fd_pred16 fd_pred8 fd_ref fd_satd fd_sched \
+  chroma_pred chroma_sad chroma_transform chroma_dc chroma_quant chroma_dequant chroma_inverse \
+  chroma_fill chroma_out \
+  rec_fwd rec_quant rec_dequant rec_dc rec_inv \
+  se_read se_prep se_seq se_gen se_reg_queue se_byp_queue se_coef_buf \
+  cabac_front cabac_hpc_range cabac_hpc_window cabac_hpc_ctx cabac_merge cabac_low cabac_emit \
+  cabac_pack cabac_hold
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_DIR    = $(abspath $(BUILD))/pnr
 

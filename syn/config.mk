@@ -83,10 +83,15 @@ export SKIP_LAST_GASP = 0
 endif
 
 # alr_fetch at MAX_WIDTH 1920 missed hold at BC by up to 27.6 ps after routing with the 10 ps
-# margin, so it is repaired like alr_nbr, with a 50 ps margin.
+# margin, so it is repaired like alr_nbr. Its 24 macros get a wider halo and the core more room,
+# because a repair buffer on a macro net found no free site near the macro pins (DPL-0036).
 ifeq ($(UNIT),fetch)
-export HOLD_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 30
 export ALR_HOLD_BUFFER_PERCENT = 100
+export MACRO_PLACE_HALO = 5 5
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
+export CORE_UTILIZATION = 35
 endif
 
 ifdef LAYOUT
@@ -94,5 +99,10 @@ ifeq ($(UNIT),fetch)
 # the row buffer at MAX_WIDTH 7680 is 92 macros, too large for one layout
 export VERILOG_TOP_PARAMS = MAX_WIDTH 1920
 SIZE_TAG = _1920
+endif
+ifeq ($(UNIT),cabac_hpc_ctx)
+# the context store at its 460 contexts is 77,000 cells, above the memory of one layout here
+export VERILOG_TOP_PARAMS = CONTEXTS 128
+SIZE_TAG = _128
 endif
 endif
