@@ -26,35 +26,54 @@ EXTRA_ROOTS := rtl/cabac/hpc.f:alr_cabac_hpc
 
 all: lint elab test
 
+# one job per root and build, the whole design first
 lint:
-	@for root in $(LINT_ROOTS); do
+	@mkdir -p $(BUILD)/lint
+	lint_one() {
+	  local top=$$1 list=$$2 build=$$3 params
+	  params=$$(echo "$$build" | tr ',' '\n' | grep -- '=' | sed 's/^/-G/' | tr '\n' ' ' || true)
+	  if { $(VERILATOR) --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f $$list $$params \
+	      && slang --quiet -Werror --top $$top -f $$list $$(echo $$params | sed 's/-G/-G /g'); } \
+	      > $(BUILD)/lint/$$top.$$build.log 2>&1; then
+	    echo "lint $$top $$build"
+	  else
+	    echo "lint $$top $$build failed"
+	    cat $(BUILD)/lint/$$top.$$build.log
+	    return 1
+	  fi
+	}
+	export -f lint_one
+	for root in $(filter top,$(LINT_ROOTS)) $(filter-out top,$(LINT_ROOTS)); do
 	  for build in $$(cat rtl/$$root/builds 2>/dev/null || echo "default"); do
-	    params=$$(echo "$$build" | tr ',' '\n' | grep -- '=' | sed 's/^/-G/' | tr '\n' ' ' || true)
-	    echo "lint alr_$$root $$build"
-	    $(VERILATOR) --lint-only -Wall --top-module alr_$$root rtl/lint_waivers.vlt -f rtl/$$root/files.f $$params
-	    slang --quiet -Werror --top alr_$$root -f rtl/$$root/files.f $$(echo $$params | sed 's/-G/-G /g')
+	    echo "alr_$$root rtl/$$root/files.f $$build"
 	  done
-	done
-	@for pair in $(EXTRA_ROOTS); do
-	  list=$${pair%%:*}
-	  top=$${pair##*:}
-	  echo "lint $$top"
-	  $(VERILATOR) --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt -f $$list
-	  slang --quiet -Werror --top $$top -f $$list
-	done
+	done > $(BUILD)/lint/jobs
+	for pair in $(EXTRA_ROOTS); do
+	  echo "$${pair##*:} $${pair%%:*} default"
+	done >> $(BUILD)/lint/jobs
+	xargs -P $(JOBS) -L 1 bash -c 'lint_one "$$@"' _ < $(BUILD)/lint/jobs
 
 elab:
-	@for root in $(LINT_ROOTS); do
-	  echo "elab alr_$$root"
-	  mkdir -p $(BUILD)/elab
-	  TOP=alr_$$root FILES=rtl/$$root/files.f yosys -q -l $(BUILD)/elab/alr_$$root.log -c syn/elab.tcl
-	done
-	@for pair in $(EXTRA_ROOTS); do
-	  list=$${pair%%:*}
-	  top=$${pair##*:}
-	  echo "elab $$top"
-	  TOP=$$top FILES=$$list yosys -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl
-	done
+	@mkdir -p $(BUILD)/elab
+	elab_one() {
+	  local top=$$1 list=$$2
+	  if TOP=$$top FILES=$$list yosys -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl \
+	      > $(BUILD)/elab/$$top.out 2>&1; then
+	    echo "elab $$top"
+	  else
+	    echo "elab $$top failed"
+	    cat $(BUILD)/elab/$$top.out
+	    return 1
+	  fi
+	}
+	export -f elab_one
+	for root in $(filter top,$(LINT_ROOTS)) $(filter-out top,$(LINT_ROOTS)); do
+	  echo "alr_$$root rtl/$$root/files.f"
+	done > $(BUILD)/elab/jobs
+	for pair in $(EXTRA_ROOTS); do
+	  echo "$${pair##*:} $${pair%%:*}"
+	done >> $(BUILD)/elab/jobs
+	xargs -P $(JOBS) -L 1 bash -c 'elab_one "$$@"' _ < $(BUILD)/elab/jobs
 
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model

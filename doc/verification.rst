@@ -2292,6 +2292,50 @@ The whole table therefore takes about 93 minutes at ``JOBS=2``. The proofs of ro
 took between 30 s and about 8 minutes each at this load. ``.ci/run`` leaves ``JOBS`` at
 the number of cores, so four rows run side by side there, and that time has not been measured.
 
+CI run
+------
+
+``.ci/run`` runs ``make lint elab test formal mutants``, one target after the other, with
+``JOBS`` at the number of cores. ``make lint`` and ``make elab`` run one job per root and build,
+``JOBS`` at a time, the whole design first. ``dv/bin/run_tests`` queues the first variant of
+every build ahead of all other variants, so the seven builds of ``tb_top`` and ``tb_lockstep``
+start together instead of one after another while other variants wait for them. At most
+``JOBS / 2`` builds run at once, because Verilator compiles each with two processes, and up to
+``JOBS`` simulations run beside them. A build of ``tb_top`` spends most of its time compiling one
+file of its generated C++, about 8 minutes of its 9-minute wall time at a load of 15 to 20.
+
+The jobs whose files changed between commits ``8460212`` and ``b2c7f86`` were run at both
+commits under ``nice`` at a load of 12 to 22, most of them at both commits at once, to look for
+the cause of the longer ``.ci/run`` (28 min 31 s at ``8460212``, 53 min 6 s at ``2808098``).
+Process time is the user time of the whole command.
+
+=================================================== =========== ===========
+Command                                             ``8460212`` ``b2c7f86``
+=================================================== =========== ===========
+``make lint``                                       78 s        79 s
+``make elab``                                       132 s       133 s
+Coder unit test, ten variants and their build       51 s        53 s
+Mutant row 77, with its tree, model and build       47 s        48 s
+Mutant row 80, the same                             18 s        19 s
+``cabac_join`` alone through ``dv/bin/run_formal``  667 s       548 s
+``cabac_miter`` variants and their build            64 s        66 s
+Build of ``tb_top`` (7680, 8) and ``top.basic``     472 s       505 s
+The other 19 variants of that build                 217 s       216 s
+=================================================== =========== ===========
+
+``cabac_join`` took 7 min 47 s of wall time at ``8460212`` and 4 min 41 s at ``b2c7f86``. The
+19 variants ran after a second Verilator run of the same build, which found its objects up to
+date. Each of them took the same wall time at both commits within 9 s. The other formal jobs,
+the unit tests other than the coder's and the mutant rows outside the coder read no file that
+changed. Not compared were the lockstep variants, the other four builds of ``tb_top`` and their
+variants, and the other 15 mutant rows of the coder. No job was found that explains the
+difference of the two ``.ci/run`` times.
+
+With the runner before this change the first lockstep build ran alone while three workers
+waited for it, and the second did the same, so two whole-design builds lay end to end before
+any build of ``tb_top`` began. That order was the same at both commits. ``.ci/run`` itself was
+not run again, so its time with the present scheduling has not been measured.
+
 Coverage
 --------
 
@@ -2611,7 +2655,7 @@ Run time
 
 ``make coverage JOBS=4`` took 24 min 12 s of wall time (1,452 s) at commit ``9a8f000`` on
 2026-12-22, started under ``nice -n 5`` while other work shared the eight cores.
-``dv/bin/run_tests`` runs ``JOBS / 2`` variants side by side, so two at a time. The run
+``dv/bin/run_tests`` then ran ``JOBS / 2`` variants side by side, so two at a time. The run
 before it, at commit ``0b58ffd``, took 22 min 11 s (1,331 s) at a load of about 4 to 6 and
 failed on the one bin of busy ``alr_rc`` at an abort, which no variant hit. In that run the
 lockstep variants took the first 424 s, the other top-level variants the next 775 s and the

@@ -90,9 +90,9 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit's file list and on `alr_top`, for each listed build |
-| `make elab` | Yosys reads each unit and the top and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds |
+| `make lint` | Verilator `-Wall` and slang on every unit's file list and on `alr_top`, for each listed build, `JOBS` side by side |
+| `make elab` | Yosys reads each unit and the top and fails on a latch, a combinational loop, an undriven or a multiply driven net, `JOBS` side by side |
+| `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds. Every testbench build starts before the second variant of any build, `JOBS / 2` builds and `JOBS` simulations at once |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
 | `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 24 min at `JOBS=4`) |
@@ -322,8 +322,12 @@ its reason.
   shared build machine.
 - `.ci/run` took 53 min 6 s on a clean clone at commit `2808098` with an empty HOME and nothing
   else running on the eight-core build machine, above its 45-minute limit. It passed (96 tests,
-  24 formal jobs, 82 mutant rows). An earlier run at commit `8460212` took 28 min 31 s, and the
-  cause of the difference was not traced.
+  24 formal jobs, 82 mutant rows). An earlier run at commit `8460212` took 28 min 31 s. The jobs
+  that the commits between them touch take the same process time at both commits, and
+  `cabac_join` takes less (see `doc/verification.rst`, CI run), so no single job explains the
+  difference. `make lint`, `make elab` and `make test` were then changed to run their jobs side
+  by side (see the table above). `.ci/run` has not been run since that change, so its time is
+  not known.
 - `make coverage` runs outside CI, because it took 24 min at `JOBS=4`, more than `.ci/run` has
   left under its limit. Its run of 2026-12-22 at commit
   `9a8f000` passed. Every variant that compiles RTL passed, or missed only its listed targets,
