@@ -2300,8 +2300,9 @@ CI run
 ``JOBS`` at a time, the whole design first. ``dv/bin/run_tests`` queues the first variant of
 every build ahead of all other variants, so the seven builds of ``tb_top`` and ``tb_lockstep``
 start together instead of one after another while other variants wait for them. At most
-``JOBS / 2`` builds run at once, because Verilator compiles each with two processes, and up to
-``JOBS`` simulations run beside them. A build of ``tb_top`` spends most of its time compiling one
+``JOBS / 2`` builds run at once, because Verilator compiles each with two processes, and three
+quarters of ``JOBS`` variants run at once in all, so that simulations beside the last builds stay
+well inside their wall-clock time-out. A build of ``tb_top`` spends most of its time compiling one
 file of its generated C++, about 8 minutes of its 9-minute wall time at a load of 15 to 20.
 
 The jobs whose files changed between commits ``8460212`` and ``b2c7f86`` were run at both

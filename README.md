@@ -92,7 +92,7 @@ The test command, which `.ci/run` also runs after installing ffmpeg, NumPy and c
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit's file list and on `alr_top`, for each listed build, `JOBS` side by side |
 | `make elab` | Yosys reads each unit and the top and fails on a latch, a combinational loop, an undriven or a multiply driven net, `JOBS` side by side |
-| `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds. Every testbench build starts before the second variant of any build, `JOBS / 2` builds and `JOBS` simulations at once |
+| `make test` | the reference model's acceptance against ffmpeg, every unit testbench under `dv/unit` and the top-level tests under `dv/top`, self-checking on fixed seeds. Every testbench build starts before the second variant of any build, at most `JOBS / 2` builds and three quarters of `JOBS` variants at once |
 | `make formal` | every SymbiYosys job under `dv/formal`, half as many side by side as the machine has cores (`FORMAL_JOBS`) |
 | `make mutants` | every row of `dv/mutants/table.tsv`, a deliberate one-line fault applied to a copy of the tree and run against its test |
 | `make coverage` | every test with line, branch and user coverage, merged over `rtl/`, per unit (outside CI, 24 min at `JOBS=4`) |
