@@ -120,15 +120,16 @@ synth:
 
 # place and route at both corners, one block after another: make pnr PNR_UNIT=regs
 # Units past 40,000 cells are laid out as their parts, named after the module without alr_.
+# The parts past 40,000 cells come last (see doc/timing.rst, Layout).
 PNR_UNITS ?= regs rc nbr nal fetch \
   cd_load cd_mbprep cd_blkprep cd_engine cd_rank cd_decide \
   fd_fetch fd_pred16 fd_pred8 fd_ref fd_satd fd_sched \
-  chroma_pred chroma_sad chroma_transform chroma_dc chroma_quant chroma_dequant chroma_inverse \
-  chroma_fill chroma_out \
-  rec_fwd rec_quant rec_dequant rec_dc rec_inv \
-  se_read se_prep se_seq se_gen se_reg_queue se_byp_queue se_coef_buf \
+  chroma_pred chroma_sad chroma_transform chroma_dc chroma_dequant chroma_inverse chroma_fill \
+  chroma_out \
+  se_read se_seq se_gen se_reg_queue se_byp_queue \
   cabac_front cabac_hpc_range cabac_hpc_window cabac_hpc_ctx cabac_merge cabac_low cabac_emit \
-  cabac_pack cabac_hold
+  cabac_pack cabac_hold \
+  chroma_quant se_prep rec_fwd rec_dc rec_dequant rec_inv rec_quant se_coef_buf
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_DIR    = $(abspath $(BUILD))/pnr
 
