@@ -285,14 +285,13 @@ Layout
 
 Blocks are placed and routed by ``make pnr``, which runs the stock flow of the OpenROAD flow
 scripts from synthesis to the final report on one block at a time. It reads the same
-``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. ``make pnr PNR_UNIT=<unit>`` lays
-out ``alr_<unit>`` into ``pnr/<unit>/`` of the build folder. Without ``PNR_UNIT`` the target runs
-``alr_regs``, ``alr_cabac_hpc_range``, ``alr_nbr``, ``alr_cabac_hpc_window``, ``alr_rc``,
-``alr_fetch`` and ``alr_nal`` one after another. Every run is timed at the slow corner
-(WC, SS at 0.63 V and 100 °C) and the fast corner (BC, FF at 0.77 V and 25 °C). The flow repairs
-setup and hold at both corners after clock tree synthesis and again after global routing, and the
-clock is propagated from clock tree synthesis on. The port delays then follow
-the insertion delay of the clock tree at each corner (see Constraints).
+``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. ``make pnr PNR_UNIT=<name>`` lays
+out ``alr_<name>`` into ``pnr/<name>/`` of the build folder. Without ``PNR_UNIT`` the target runs
+every block of ``PNR_UNITS`` in the Makefile one after another and fails if any of them fails.
+Every run is timed at the slow corner (WC, SS at 0.63 V and 100 °C) and the fast corner (BC, FF at
+0.77 V and 25 °C). The flow repairs setup and hold at both corners after clock tree synthesis and
+again after global routing, and the clock is propagated from clock tree synthesis on. The port
+delays then follow the insertion delay of the clock tree at each corner (see Constraints).
 
 After the flow's own final report, ``syn/pnr_report.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``
 hook) writes ``6_layout.rpt``. It holds the worst slack, the total negative slack and the number
@@ -314,66 +313,111 @@ negative slack.
      - ``syn/constraint.sdc`` as in Constraints above, with no exception, so the reset net is
        timed after it is buffered
    * - ``CORE_UTILIZATION``
-     - 40%
+     - 40%, 35% for ``alr_fetch``
    * - ``PLACE_DENSITY``
      - 0.55
    * - ``SKIP_LAST_GASP``
-     - 1
+     - 1, 0 for the bin window of ``alr_cabac_hpc``
    * - Routing layers
      - M2 to M7, clock nets from M4 (platform defaults)
+   * - Pins
+     - M4 and M5 for a unit (platform defaults). A part of a unit has the wide ports of an
+       internal interface on a small die, so its pins may use M4 and M6 for horizontal edges, M5
+       and M7 for vertical edges, and every track (``IO_PLACER_H``, ``IO_PLACER_V`` and
+       ``PLACE_PINS_ARGS``). With the defaults the 1,423 pins of ``alr_cd_decide`` did not fit on
+       its die (PPL-0024).
    * - Memory macros
      - the fakeram LEFs and LIBs of ``syn/config.mk``, placed by the flow's macro placer with
-       ``MACRO_PLACE_HALO = 2 2``
+       ``MACRO_PLACE_HALO = 2 2``, ``5 5`` for ``alr_fetch``
    * - Rows near a macro
      - cut within 3 µm (``MACRO_ROWS_HALO_X`` and ``_Y``), 1 µm past the 2 µm halo of the
-       macro power grid. With 2 µm the power grid of ``alr_nbr`` left a strip of rows above two
-       macros unconnected and floorplanning stopped (PDN-0179).
+       macro power grid, and within 6 µm in ``alr_fetch``. With 2 µm the power grid of
+       ``alr_nbr`` left a strip of rows above two macros unconnected and floorplanning stopped
+       (PDN-0179).
+   * - Setup repair
+     - no margin, 20 ps for the bin window of ``alr_cabac_hpc`` (``SETUP_SLACK_MARGIN``)
    * - Hold repair
      - 10 ps margin (``HOLD_SLACK_MARGIN``), because hold is repaired on estimated wires and
        the routed wires can take a few picoseconds from it. Hold buffers may reach 60% of the
        instances (``ALR_HOLD_BUFFER_PERCENT``, passed to ``repair_timing`` by
        ``syn/pnr_hold.tcl`` after clock tree synthesis and after global routing). The flow's
        limit of 20% stopped ``alr_nbr``, whose macro write data pins have a 50 ps hold time.
-       ``alr_nbr`` alone uses a 30 ps margin and a limit of 100% (see Results).
+       ``alr_nbr`` and ``alr_fetch`` use a 30 ps margin and a limit of 100% (see Results).
    * - Threads
      - ``JOBS`` (``NUM_CORES`` of the flow)
 
-Some blocks are laid out at a reduced size or as their parts, and ``syn/config.mk`` selects these
-settings only when ``make pnr`` sets ``LAYOUT``.
+The settings that differ for one block answer a failure of that block, which Results describes.
+None of them changes a clock, a port delay, the uncertainty, a corner or a limit of the
+library.
+
+A block of up to 40,000 cells is laid out whole. A larger one is laid out at a reduced size where
+a parameter sets its size, and otherwise as its parts, each a module instantiated once in it and
+named after that module without ``alr_``. ``syn/config.mk`` selects the reduced sizes only when
+``make pnr`` sets ``LAYOUT``, and reads a part with the file list of its unit. A part laid out
+alone sees its ports through the same 30% input and output delays as a unit does in synthesis,
+so a path that runs between registers of the unit through two of its parts becomes a port to
+port path with 40% of the period. The cell counts are from ``make synth SYN_UNIT=<unit>`` and
+include the memory macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 22 12 66
 
    * - Block
-     - Setting
+     - Cells
+     - Laid out as
+   * - ``alr_regs``, ``alr_rc``, ``alr_nbr``, ``alr_nal``
+     - up to 31,928
+     - whole
    * - ``alr_fetch``
-     - MAX_WIDTH 1920 (design ``alr_fetch_1920``). At MAX_WIDTH 7680 the row buffer alone is
-       92 macros.
-   * - ``alr_cabac_hpc_range``, ``alr_cabac_hpc_window``
-     - Top modules from ``rtl/cabac/hpc.f``. The whole four-bin core ``alr_cabac_hpc`` has
-       97,203 cells, 76,839 of them in its context store (``u_ctx``), so its range stage, which
-       holds the worst path of the design, and its bin window are laid out alone.
-
-A part laid out alone sees its ports through the same 30% input and output delays, as a unit
-does in synthesis.
+     - 39,506
+     - whole at MAX_WIDTH 1920 (design ``alr_fetch_1920``, 21,595 cells), because at MAX_WIDTH
+       7680 its row buffer alone is 92 macros
+   * - ``alr_cd``
+     - 84,913
+     - its six parts ``cd_load``, ``cd_mbprep``, ``cd_blkprep``, ``cd_engine``, ``cd_rank`` and
+       ``cd_decide``, which hold all but 5 of its cells
+   * - ``alr_fd``
+     - 166,870
+     - its six parts ``fd_fetch``, ``fd_pred16``, ``fd_pred8``, ``fd_ref``, ``fd_satd`` and
+       ``fd_sched`` (97,623 cells). Its own logic of 69,247 cells has no part and is not laid out.
+   * - ``alr_chroma``
+     - 209,921
+     - its nine parts ``chroma_pred``, ``chroma_sad``, ``chroma_transform``, ``chroma_dc``,
+       ``chroma_quant``, ``chroma_dequant``, ``chroma_inverse``, ``chroma_fill`` and
+       ``chroma_out`` (181,885 cells). Its own logic of 28,036 cells is not laid out.
+   * - ``alr_rec``
+     - 530,649
+     - its five parts ``rec_fwd``, ``rec_quant``, ``rec_dequant``, ``rec_dc`` and ``rec_inv``
+       (421,757 cells, each past 40,000). Its own logic of 108,892 cells is not laid out.
+   * - ``alr_se``
+     - 516,256
+     - its seven parts ``se_read``, ``se_prep``, ``se_seq``, ``se_gen``, ``se_reg_queue``,
+       ``se_byp_queue`` and ``se_coef_buf`` (476,760 cells). Its two item FIFOs (27,778 cells)
+       and own logic (11,718 cells) are not laid out.
+   * - ``alr_cabac``
+     - 151,511
+     - its parts ``cabac_front``, ``cabac_hpc_range``, ``cabac_hpc_window``, ``cabac_merge``,
+       ``cabac_low``, ``cabac_emit``, ``cabac_pack`` and ``cabac_hold``, and the context store
+       ``cabac_hpc_ctx`` at 128 of its 460 contexts (design ``alr_cabac_hpc_ctx_128``; 80,048
+       cells at 460). Its two larger FIFOs (22,466 cells) and the rest of its own logic (4,609
+       cells) are not laid out.
+   * - ``alr_top``
+     - 1,775,496
+     - its units as above. Its own logic, the clock gates and the wiring between the units, is
+       not laid out.
 
 Results
 ~~~~~~~
 
-The ``alr_regs``, ``alr_nbr`` and ``alr_rc`` runs used the present ``syn/config.mk`` and
-``syn/constraint.sdc``. ``alr_rc`` ran at nice level 5 with ``JOBS=2`` and the memory of the flow
-capped at 8 GiB by ``prlimit --as``, and ``alr_nbr`` at nice level 10 with ``JOBS=2`` and a cap of
-6 GB, each beside one other layout on the eight-core machine shared with a whole-design synthesis
-and other builds. The one-minute load average was between 7 and 25 while they ran. The second
-attempt at ``alr_nbr`` ran the flow command of ``make pnr`` directly, with the same variables, and
-``syn/pnr_table.py`` then read its reports. The ``alr_cabac_hpc_range`` row is an earlier run under
-earlier settings, described below. Run time is the sum of the flow's stages and peak memory the largest
-of them, both read from the stage logs by ``syn/pnr_table.py``.
-
-Slacks are in picoseconds, as the worst slack and the total negative slack at each corner, on
-parasitics extracted from the routed layout. The power is OpenSTA's total at WC and is given for
-information only.
+Every row of the table is measured by ``make pnr PNR_UNIT=<name>`` on the present RTL and
+settings, except where a row says otherwise. The runs shared the eight-core machine with each
+other, with ``.ci/run`` and with test builds, each at ``JOBS=2`` to ``JOBS=4`` and nice level 3 or
+5, under a one-minute load average of 10 to 18. Run time is the sum of the flow's stages and
+peak memory the largest of them, both read from the stage logs by ``syn/pnr_table.py``, so they
+depend on that load. Slacks are in picoseconds, as the worst slack and the total negative slack
+at each corner, on parasitics extracted from the routed layout. The power is OpenSTA's total at
+WC and is given for information only.
 
 .. list-table::
    :header-rows: 1
@@ -393,20 +437,6 @@ information only.
      - Run time (min)
      - Peak memory (GiB)
      - Result
-   * - ``alr_nbr``
-     - 6,016
-     - 9,047
-     - 42%
-     - +61.8 / 0
-     - +93.8 / 0
-     - +400.7 / 0
-     - +3.7 / 0
-     - 0
-     - 0
-     - 10.00
-     - 31
-     - 5.3
-     - pass
    * - ``alr_rc``
      - 23,151
      - 3,149
@@ -421,7 +451,21 @@ information only.
      - 126
      - 6.8
      - pass
-   * - ``alr_regs``
+   * - ``alr_nbr``
+     - 6,016
+     - 9,047
+     - 42%
+     - +61.8 / 0
+     - +93.8 / 0
+     - +400.7 / 0
+     - +3.7 / 0
+     - 0
+     - 0
+     - 10.00
+     - 31
+     - 5.3
+     - pass
+   * - ``alr_regs``, before ``o_ring_rdptr_moved``
      - 20,392
      - 2,765
      - 43%
@@ -436,175 +480,329 @@ information only.
      - 6.7
      - pass
    * - ``alr_cabac_hpc_range``
-     - 4,841
-     - 599
+     - 5,253
+     - 629
+     - 48%
+     - +32.6 / 0
+     - +44.0 / 0
+     - +608.4 / 0
+     - +9.8 / 0
+     - 0
+     - 0
+     - 1.89
+     - 20
+     - 2.0
+     - pass
+   * - ``alr_cabac_merge``
+     - 3,053
+     - 367
+     - 50%
+     - -368.0 / -997.5
+     - +36.8 / 0
+     - +211.4 / 0
+     - +8.6 / 0
+     - 0
+     - 0
+     - 0.41
+     - 13
+     - 1.7
+     - fail
+   * - ``alr_cd_blkprep``
+     - 15,563
+     - 1,990
+     - 44%
+     - +200.2 / 0
+     - +64.1 / 0
+     - +577.0 / 0
+     - +11.6 / 0
+     - 0
+     - 0
+     - 7.47
+     - 85
+     - 4.9
+     - pass
+   * - ``alr_cd_decide``
+     - 3,013
+     - 443
      - 46%
-     - +47.6 / 0
-     - +17.5 / 0
-     - +651.9 / 0
-     - -1.5 / -2.8
+     - +490.7 / 0
+     - +36.2 / 0
+     - +649.4 / 0
+     - +6.4 / 0
      - 0
      - 0
-     - 1.88
-     - 79
+     - 0.93
+     - 17
+     - 1.8
+     - pass
+   * - ``alr_cd_mbprep``
+     - 9,286
+     - 1,242
+     - 43%
+     - +461.4 / 0
+     - +56.3 / 0
+     - +599.3 / 0
+     - +9.5 / 0
+     - 0
+     - 0
+     - 3.30
+     - 39
+     - 3.2
+     - pass
+   * - ``alr_cd_rank``
+     - 2,973
+     - 389
+     - 41%
+     - +702.2 / 0
+     - +41.5 / 0
+     - +995.6 / 0
+     - +8.3 / 0
+     - 0
+     - 0
+     - 0.50
+     - 21
+     - 1.8
+     - pass
+   * - ``alr_chroma_dc``
+     - 10,712
+     - 1,312
+     - 41%
+     - +76.6 / 0
+     - +41.4 / 0
+     - +676.5 / 0
+     - +6.5 / 0
+     - 0
+     - 0
+     - 4.20
+     - 46
+     - 3.7
+     - pass
+   * - ``alr_chroma_fill``
+     - 12,556
+     - 1,835
+     - 45%
+     - +301.6 / 0
+     - +45.1 / 0
+     - +529.3 / 0
+     - +9.2 / 0
+     - 0
+     - 0
+     - 2.61
+     - 53
+     - 4.3
+     - pass
+   * - ``alr_chroma_out``
+     - 13,661
+     - 1,507
+     - 49%
+     - +417.2 / 0
+     - +42.6 / 0
+     - +573.2 / 0
+     - +10.7 / 0
+     - 0
+     - 0
+     - 1.89
+     - 65
+     - 4.5
+     - pass
+   * - ``alr_chroma_pred``
+     - 7,693
+     - 1,023
+     - 42%
+     - +187.6 / 0
+     - +48.3 / 0
+     - +778.7 / 0
+     - +9.7 / 0
+     - 0
+     - 0
+     - 3.56
+     - 32
      - 3.3
-     - fail, BC hold, no hold margin
+     - pass
+   * - ``alr_chroma_transform``
+     - 9,317
+     - 1,291
+     - 43%
+     - +522.7 / 0
+     - +60.0 / 0
+     - +931.3 / 0
+     - +9.7 / 0
+     - 0
+     - 0
+     - 8.08
+     - 27
+     - 3.3
+     - pass
+   * - ``alr_fd_pred8``
+     - 7,496
+     - 884
+     - 45%
+     - +31.6 / 0
+     - +53.2 / 0
+     - +341.4 / 0
+     - +9.7 / 0
+     - 0
+     - 0
+     - 1.09
+     - 58
+     - 3.0
+     - pass
+   * - ``alr_fd_ref``
+     - 8,054
+     - 1,135
+     - 43%
+     - +316.8 / 0
+     - +52.8 / 0
+     - +843.2 / 0
+     - +10.8 / 0
+     - 0
+     - 0
+     - 6.23
+     - 31
+     - 2.9
+     - pass
+   * - ``alr_fd_sched``
+     - 1,461
+     - 192
+     - 44%
+     - +106.0 / 0
+     - +43.1 / 0
+     - +434.9 / 0
+     - +9.1 / 0
+     - 0
+     - 0
+     - 0.24
+     - 9
+     - 1.4
+     - pass
+   * - ``alr_se_read``
+     - 15,645
+     - 2,576
+     - 47%
+     - -48.4 / -756.7
+     - +31.5 / 0
+     - +479.2 / 0
+     - -1.1 / -1.3
+     - 0
+     - 0
+     - 7.41
+     - 69
+     - 4.8
+     - fail
+   * - ``alr_se_seq``
+     - 2,295
+     - 301
+     - 47%
+     - +315.1 / 0
+     - +39.9 / 0
+     - +643.4 / 0
+     - +9.1 / 0
+     - 0
+     - 0
+     - 0.49
+     - 15
+     - 3.2
+     - pass
 
-Every figure of the table is measured by ``make pnr PNR_UNIT=<unit>``, with the unit named
-without its ``alr_`` prefix.
+The ``alr_rc`` and ``alr_nbr`` rows were taken earlier on the same RTL and settings. The
+``alr_regs`` row is of the RTL before its read pointer move register (``o_ring_rdptr_moved``),
+which has not been laid out.
 
-``alr_nbr`` passes in its second attempt. Its first attempt, with the 10 ps hold margin of the
-other blocks, had 2,209 cells after synthesis. Clock tree synthesis found 524 hold endpoints down
-to -91.8 ps, nearly all at the write data of the macros, and met hold with the 10 ps margin by
-inserting 1,507 buffers. Global routing added 474 more for 403 endpoints. On the routed layout 57
-endpoints missed hold at BC by up to 12.8 ps (-202.0 ps in total), every one of them a pin of a
-macro: 53 write data bits, two address bits, one chip enable and one write enable. The worst
-path ran from ``i_luma_wr_data[24]`` to the write data of luma bank 1. On the estimated wires
-after global routing that path had +3.4 ps. On the routed wires the clock reached the macro
-8.8 ps later, relative to the register clock pin that the port delays are taken from, and the
-data path was 7.4 ps faster. That layout had 5,130 cells, +63.0 ps WC setup and took 98 minutes.
+``alr_nal`` wakes on the registered read pointer move of ``alr_regs`` and no longer compares
+``i_ring_rdptr`` on the way to ``o_busy``. Before that change the layout missed WC setup by
+28.4 ps on that port to port path after routing, and by 52.1 ps after global routing in a run of
+this session. On the present RTL global routing met setup and hold on estimated wires, with +3.9 ps at WC on a
+path from a register through the burst issue decision of ``u_axi`` to ``o_busy``. Its detailed
+router had not finished when these results were taken (7,148 violations after its first pass),
+so the present ``alr_nal`` has no routed figure.
 
-For the second attempt ``syn/config.mk`` repairs hold in ``alr_nbr`` with a 30 ps margin, which
-covers the 16.2 ps that the worst path lost from the estimated to the routed wires, and lets hold
-buffers reach 100% of the instances. Clock tree synthesis found 875 hold endpoints and inserted
-2,480 buffers, and global routing 130 more for 338 endpoints, with no setup violation. On the
-estimated wires after global routing the worst hold slack at BC was +18.9 ps and the worst setup
-slack at WC +20.9 ps. The detailed router found 1,038 violations after its first pass and none
-after its fourth. On the routed layout the worst hold path at BC runs from ``i_luma_wr_data[39]``
-to the write data of luma bank 0 (+3.7 ps), and the worst setup path at WC from ``i_cd_req[23]``
-to ``o_busy`` (+61.8 ps). The run started once the router of ``alr_nal`` had stopped, beside the
-second attempt at ``alr_fetch``.
+The bin window of ``alr_cabac_hpc`` missed WC setup by 3.1 ps on ``o_group[303]`` with the
+settings of the other blocks, and by 3.3 ps after global routing in a run of this session, on a
+path from ``entry_r`` through the context forwarding to the output. Its setup repair now aims
+20 ps above zero and keeps the last-gasp pass, and global routing then ends at +17.3 ps on
+estimated wires. Its detailed router had not finished when these results were taken (914 violations in its third
+pass), so it has no routed figure. A first run with these settings was stopped by the kernel in detailed
+routing when the machine ran out of memory.
 
-``alr_rc`` has 22,481 cells after synthesis. Clock tree synthesis found 287 hold endpoints and
-met hold with the 10 ps margin by inserting 569 buffers. After global routing, setup repair left
-``total_r[13]``, behind the ``i_bits`` input, at -2.1 ps on estimated wires, and two more hold
-buffers were inserted. The detailed router found 4,194 violations after its first pass and none
-after its fourth. The routed layout meets every check. Its worst setup path at WC runs from
-``i_bits[0]`` to ``total_r[13]`` (+25.9 ps), and its worst hold path at BC runs between two bits
-of ``cap_mb_r`` (+8.8 ps). The detailed router used 6.8 GiB, close to the cap of 8 GiB.
+``alr_fetch`` at MAX_WIDTH 1920 routed with the 10 ps hold margin and missed BC hold by up to
+27.6 ps on 19 endpoints. A run with a 50 ps margin found 3,604 hold endpoints after clock tree
+synthesis and could not raise the worst of them, the chip enable (``ce_in``) of a row buffer
+macro, above -145.2 ps in 2,070 iterations and 3,397 buffers. That chip enable comes from the
+read requests at the ports through the bank arbiter, whose setup leaves little room for hold
+buffers. Its global routing then stopped with a placement error (DPL-0036) on a slew repair
+buffer at a net of the second row buffer bank. The present settings give the 24 macros a 5 µm
+halo, rows 6 µm away and a 35% utilization, with a 30 ps hold margin. With these settings global routing completed, and hold met on estimated wires (+11.4 ps at BC,
+after 5,296 hold buffers at clock tree synthesis and 742 after global routing). WC setup missed
+by 76.9 ps (-141.6 ps in total) from ``i_chroma_rb_addr[13]`` through the bank arbiter to
+``o_fd_rb_ready``, port to port, because the ready of one reader depends on the addresses of the
+others. That path needs an RTL change, for example a request register ahead of the arbiter, which
+has not been made. Its detailed router was stopped to leave the memory to the other layouts.
+The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC setup with +9.0 ps
+after routing, so the present settings trade its hold and placement failures for this setup
+miss, and neither setting passes.
 
-``alr_nal`` and ``alr_fetch`` have no finished layout, and the "Not laid out" table gives the
-stage each reached. Their first attempts ran under the settings of ``alr_rc`` above. ``alr_nal``
-then had 31,675 cells after synthesis, and clock tree synthesis met hold with 246 buffers. After
-global routing one endpoint missed setup at WC by 66.7 ps on estimated wires, the output
-``o_busy`` from ``i_ring_rdptr[27]`` through the read pointer compare of ``u_axi`` and the OR of
-the busy terms. The detailed router then ran out of the 8 GiB cap at 7.8 GiB, 20.6 minutes into
-its first pass, with 2,524 violations at 70% of it. ``alr_fetch`` at MAX_WIDTH 1920 had 21,794
-cells after synthesis, 24 of them ``fakeram_256x128`` macros. Setup repair after global routing
-left five endpoints failing at WC on estimated wires, the worst at -180.2 ps from
-``i_cd_rb_addr[14]`` to ``o_busy`` through the row buffer arbiter. It was stopped in the first
-pass of detailed routing at the end of the time available.
+Two parts fail on paths that the partition turns into port paths or that need an RTL change:
 
-The second attempts ran on the RTL in which no input reached ``o_busy`` through more than a
-handshake or a decode of a few gates (see Units alone). For ``alr_nal`` that RTL kept the
-writer's clock while a chunk waited for ring space, so that the read pointer reached only
-``gap_r``. That form lost two slice NAL units in ``nal.bursty`` with ``SEED=3`` and was
-withdrawn. The writer then woke on a compare of ``i_ring_rdptr`` with its last sample, until
-that compare was replaced by the registered move pulse of ``alr_regs`` (see Units alone), so
-neither layout of ``alr_nal`` is of the present RTL. They ran the flow of ``make pnr`` with the
-same variables in two parts, at nice level 10 with ``JOBS=2``, under a load average between 10
-and 20. Up to global routing the two blocks ran side by side, with the memory capped at 5.5 GB
-for ``alr_nal`` and 6 GB for ``alr_fetch``. The rest of ``alr_nal`` then ran alone under 11 GB,
-because its detailed router had passed 8 GiB in the first attempt, and ``alr_fetch`` was stopped
-in global routing to leave it the memory.
-
-In its second attempt ``alr_nal`` has 31,664 cells after synthesis. Clock tree synthesis found
-119 hold endpoints and met hold with the 10 ps margin by inserting 207 buffers. It found no setup
-violation, and neither did global routing, after which the worst setup slack at WC was +18.3 ps
-on estimated wires, from a register to ``o_busy``. The stages up to global routing took 35
-minutes with a peak of 1.1 GiB. The detailed router then ran alone under the 11 GB cap. Its first
-pass took 22 minutes and ended with 7,165 violations. Two minutes into the second pass, 33
-minutes after it started, the kernel stopped it because the shared machine had run out of
-memory, with 9.0 GiB resident and below the cap. There was no time for a third attempt.
-
-In its second attempt ``alr_fetch`` has 21,595 cells after synthesis. Clock tree synthesis met
-hold with 551 buffers for 865 endpoints, and ``o_busy`` no longer fails. Setup repair after
-clock tree synthesis brought 49 failing endpoints at WC down to three (-412.5 ps in total), the
-worst at -140.1 ps from ``i_chroma_rb_addr[14]`` to ``o_cd_rb_ready``. That path runs from port
-to port through the bank arbiter of the row buffer, because the ready of one reader depends on the
-addresses of the others. It needs an RTL change, for example a request register ahead of the
-arbiter, which has not been made. Global routing was resumed once the router of ``alr_nal`` had
-stopped. Its slew repair inserted 305 buffers on 215 nets, and detailed placement could not place
-one of them, on a net of the first row buffer bank (``u_rowbuf/g_bank[0].u_ram``), so the flow
-stopped with DPL-0036 after 18 minutes of global routing.
-
-``alr_regs`` is laid out on the present settings and on the RTL before ``o_ring_rdptr_moved`` was
-added, with the refusal of an access phase that crosses a reset and the registered idle flags. It
-had 19,466 cells after synthesis. Clock tree synthesis found 340 hold endpoints and met hold with
-the 10 ps margin by inserting 323 buffers, and global routing added one. The detailed router found
-4,161 violations after its first pass and none after its fourth. On the routed layout the worst
-setup path at WC runs from ``i_pwdata[1]`` to ``value_ok_r``. The run was made at nice level 5 with
-``JOBS=3`` and the memory of the flow capped at 15 GB, beside a whole-design synthesis.
-
-The range stage was run twice, with 4,090 cells after synthesis in the first run and 4,175 in
-the second, both at nice level 5 with ``JOBS=2`` under a load of about 20. The first run, with
-the earlier port delays, stopped in clock tree synthesis. Hold repair found 406 endpoints down to
--150.3 ps, mostly the ``group_r`` registers behind the input ports, and reached the flow's limit
-on inserted buffers. The second run, with the port delays taken from a register clock pin, found
-341 hold endpoints down to -9.9 ps after clock tree synthesis and fixed them with 341 buffers.
-Setup repair after global routing left the range loop of lane 0 (``unit_in`` of ``g_path[0]``)
-at -9.5 ps, and it meets at +47.6 ps on the routed layout. The layout misses hold at BC by 1.5 ps
-on five paths from ``i_group`` to ``group_r``, because hold was repaired on estimated wires with
-no margin. The 10 ps hold margin of the present flow has not been tried on the range stage.
+* ``alr_cabac_merge`` misses WC setup by 368.0 ps on 23 endpoints, from ``i_coded`` to
+  ``o_coded_pop``. Inside ``alr_cabac`` the coded input comes from the coded FIFO or straight
+  from the registers of the stage before it, and the pop ends at that FIFO and at
+  ``head_taken_r``, so the path runs between registers and meets in ``make synth
+  SYN_UNIT=cabac``. Laid out alone it has 40% of the period.
+* ``alr_se_read`` misses WC setup by 48.4 ps on 23 endpoints, from the read data of a top line
+  macro (``u_top_line``) through the neighbour decode to ``o_item``, and BC hold by 1.1 ps on two
+  endpoints. The output has 70% of the period after the macro's own read time, and a register
+  between the macro and the decode would shorten it, which has not been made.
 
 Not laid out
 ~~~~~~~~~~~~
 
-The cell counts are from ``make synth SYN_UNIT=<unit>`` and include the memory macros.
+These blocks of ``PNR_UNITS`` have no finished layout, so ``make pnr`` does not pass. The cell
+counts are from ``make synth SYN_UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 17 55
+   :widths: 30 14 56
 
    * - Block
      - Cells
      - Reason
-   * - ``alr_nal``
-     - 31,928
-     - Not laid out on the present RTL. Both attempts ran on earlier forms, and neither finished.
-       The second was stopped by the kernel in the second pass of detailed routing, when the
-       shared machine ran out of memory with 9.0 GiB resident in the router, below its 11 GB cap.
-       Its first pass ended with 7,165 violations. No setup or hold endpoint failed after global
-       routing (worst WC setup +18.3 ps). The first attempt ran out of the 8 GiB memory cap in its
-       first routing pass, after missing setup by 66.7 ps on ``o_busy``.
+   * - ``alr_rec_quant``, ``alr_rec_inv``, ``alr_rec_dequant``, ``alr_rec_dc``, ``alr_rec_fwd``
+     - 142,126, 97,131, 65,178, 61,329, 55,993
+     - Not started. Each is past 40,000 cells with no part and no size parameter, and above the
+       memory of one layout on this machine (about 18 GB for 60,000 cells).
+   * - ``alr_se_coef_buf``, ``alr_se_prep``, ``alr_chroma_quant``
+     - 307,516, 76,668, 60,958
+     - Not started, for the same reason
    * - ``alr_fetch`` at MAX_WIDTH 1920
-     - 21,595, from the synthesis step of ``make pnr`` (39,506 at MAX_WIDTH 7680)
-     - Not finished after two attempts. The second stopped in global routing, where detailed
-       placement could not place one of the buffers of the slew repair (DPL-0036). After clock tree
-       synthesis three endpoints missed setup at WC by up to 140.1 ps (-412.5 ps in total), from the
-       read addresses through the row buffer arbiter to the read readies, port to port, which needs
-       an RTL change. The first attempt was stopped in its first routing pass, after missing setup
-       by 180.2 ps on ``o_busy``.
-   * - ``alr_cabac_hpc_window``
-     - 13,196
-     - Not started, because the second attempts at ``alr_nal``, ``alr_fetch`` and ``alr_nbr``
-       came first and took the time available
-   * - ``alr_cabac_hpc``
-     - 97,203
-     - Past 40,000 cells. Its context store alone (76,839 cells) would need about 23 GB at the
-       rate of 18 GB for 60,000 cells, so its range stage and bin window are laid out alone.
-   * - ``alr_cabac``
-     - above 97,203
-     - Contains ``alr_cabac_hpc``
-   * - ``alr_cd``
-     - 84,732
-     - Past 40,000 cells and above the memory of this machine, with no size parameter that
-       reduces it
-   * - ``alr_chroma``
-     - 209,921
-     - Past 40,000 cells and above the memory of this machine, with no size parameter that
-       reduces it
-   * - ``alr_fd``
-     - 166,285
-     - Past 40,000 cells and above the memory of this machine, with no size parameter that
-       reduces it
-   * - ``alr_rec``, ``alr_se``
-     - not measured in this run
-     - Not attempted
-   * - ``alr_top``
-     - 1,775,496
-     - Exceeds this machine (about 60,000 cells take 18 GB). The count is from the whole-design
-       run above.
+     - 21,595
+     - Misses WC setup by 76.9 ps after global routing on a port to port path through the bank
+       arbiter, and its detailed router was stopped to leave the memory to the other layouts (see
+       Results)
+   * - ``alr_nal``, the bin window of ``alr_cabac_hpc``
+     - 31,928, 13,232
+     - Met setup and hold after global routing. Their detailed routers had not finished when these
+       results were taken (see Results).
+   * - ``alr_cd_load``, ``alr_fd_pred16``, ``alr_chroma_inverse``
+     - 20,034, 16,749, 22,464
+     - Stopped by the kernel in detailed routing, when the machine ran out of memory with several
+       layouts and ``.ci/run`` beside them. Not repeated in the time available.
+   * - ``alr_chroma_dequant``, ``alr_se_byp_queue``, ``alr_se_reg_queue``
+     - 23,862, 14,462, 22,768
+     - Stopped in detailed routing to leave the memory to ``alr_nal``, ``alr_fetch`` and the bin
+       window. ``alr_se_byp_queue`` had 13,030 violations after its first pass and
+       ``alr_se_reg_queue`` about 2,400 in its fourth. Not repeated in the time available.
+   * - ``alr_cd_engine``, ``alr_fd_fetch``, ``alr_fd_satd``, ``alr_chroma_sad``, ``alr_se_gen``
+     - 36,642, 25,073, 39,739, 25,984, 41,962
+     - Not started in the time available
+   * - ``alr_cabac_front``, ``alr_cabac_pack``, ``alr_cabac_emit``, ``alr_cabac_hold``,
+       ``alr_cabac_low``, ``alr_cabac_hpc_ctx`` at 128 contexts
+     - 3,161, 2,286, 4,322, 6,557, 8,180, and not measured at 128 contexts
+     - Not started in the time available
+
+The own logic of ``alr_fd`` (69,247 cells), ``alr_chroma`` (28,036), ``alr_rec`` (108,892),
+``alr_se`` (39,496 with its item FIFOs), ``alr_cabac`` (27,075 with its two larger FIFOs) and
+``alr_top`` is in no block of ``PNR_UNITS``, so it has never been placed or routed. Laying it out
+would take the flow's hierarchical mode, with the parts as macros.
 
 Not run
 -------
@@ -612,11 +810,7 @@ Not run
 * Hold is not judged before the clock tree exists. The unit reports list hold slacks from
   -18 ps to -8 ps on paths from input ports with 20 ps of minimum delay, and -70 ps from
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
-* Placement, routing and the fast corner were completed with the present settings on ``alr_regs``
-  (on the RTL before ``o_ring_rdptr_moved``), ``alr_rc`` and ``alr_nbr``, which pass. An earlier run
-  completed them on the range stage of ``alr_cabac_hpc``, without the hold margin. The second
-  attempt at ``alr_nal`` was stopped by the kernel in detailed routing when the machine ran out of
-  memory, and that at ``alr_fetch`` at MAX_WIDTH 1920 stopped in global routing with a placement
-  error. The bin window of ``alr_cabac_hpc`` was not started (see Layout), and the range stage was
-  not repeated with the present settings. The gate-level simulation of the synthesized netlists is
-  described in the verification manual.
+* ``make pnr`` was not run as one command over all of ``PNR_UNITS``. Its blocks were run one by
+  one with ``PNR_UNIT``, several side by side, as Results describes. The blocks of "Not laid out"
+  were not finished, and the present ``alr_regs`` was not laid out.
+* The gate-level simulation of the synthesized netlists is described in the verification manual.

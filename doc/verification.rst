@@ -2334,8 +2334,10 @@ difference of the two ``.ci/run`` times.
 
 With the runner before this change the first lockstep build ran alone while three workers
 waited for it, and the second did the same, so two whole-design builds lay end to end before
-any build of ``tb_top`` began. That order was the same at both commits. ``.ci/run`` itself was
-not run again, so its time with the present scheduling has not been measured.
+any build of ``tb_top`` began. That order was the same at both commits. With the present
+scheduling ``.ci/run`` passed once, on a clean clone at commit ``037aa7a`` with an empty HOME, in
+64 min 9 s while three to seven layouts ran beside it, so its time on a quiet machine has not
+been measured.
 
 Coverage
 --------

@@ -165,20 +165,39 @@ unit rows name the state of the RTL they were taken on.
 | `alr_cabac`, front with its head register, 151,511 cells | +40.7 ps | `make synth SYN_UNIT=cabac` |
 | `alr_nal`, waking on the registered read pointer move, 31,928 cells | +206.5 ps, `i_out_item` to `o_busy` | `make synth SYN_UNIT=nal` |
 
-Layout with `make pnr PNR_UNIT=<unit>` at the slow (WC) and fast (BC) corners, every net routed
-and no router DRC violation in the passing rows. Slacks are worst setup and hold, power is
-OpenSTA's at WC for information (`doc/timing.rst`, Layout).
+Layout with `make pnr` at the slow (WC) and fast (BC) corners, with every net routed and no
+router DRC violation in the passing rows (`doc/timing.rst`, Layout). Units of up to 40,000 cells
+are laid out whole and `alr_fetch` at MAX_WIDTH 1920. The larger units are laid out as their
+parts, each a module of the unit named without `alr_` (`PNR_UNIT=cd_engine` for `alr_cd_engine`),
+with the context store of `alr_cabac_hpc` at 128 of its 460 contexts. Slacks are worst setup and
+hold, with the total and the failing endpoints where negative, and power is OpenSTA's at WC for
+information. `make pnr` does not pass (see known issues).
 
-| Block | Cells placed | WC setup / hold | BC setup / hold | Power | Result |
+| Block | Cells placed | WC setup / hold (ps) | BC setup / hold (ps) | Power | Result |
 | --- | --- | --- | --- | --- | --- |
-| `alr_rc` | 23,151 | +25.9 / +46.9 ps | +402.4 / +8.8 ps | 5.02 mW | pass |
-| `alr_regs`, before the read pointer move register | 20,392 | +74.2 / +53.7 ps | +500.4 / +10.8 ps | 2.34 mW | pass |
-| `alr_nbr`, second attempt | 6,016 | +61.8 / +93.8 ps | +400.7 / +3.7 ps | 10.00 mW | pass |
-| `alr_cabac_hpc_range` | 4,841 | +47.6 / +17.5 ps | +651.9 / -1.5 ps | 1.88 mW | fail, BC hold |
+| `alr_rc` | 23,151 | +25.9 / +46.9 | +402.4 / +8.8 | 5.02 mW | pass |
+| `alr_nbr` | 6,016 | +61.8 / +93.8 | +400.7 / +3.7 | 10.00 mW | pass |
+| `alr_regs`, before `o_ring_rdptr_moved` | 20,392 | +74.2 / +53.7 | +500.4 / +10.8 | 2.34 mW | pass |
+| `alr_cabac_hpc_range` | 5,253 | +32.6 / +44.0 | +608.4 / +9.8 | 1.89 mW | pass |
+| `alr_cabac_merge` | 3,053 | -368.0 / -997.5 (23) / +36.8 | +211.4 / +8.6 | 0.41 mW | fail |
+| `alr_cd_blkprep` | 15,563 | +200.2 / +64.1 | +577.0 / +11.6 | 7.47 mW | pass |
+| `alr_cd_decide` | 3,013 | +490.7 / +36.2 | +649.4 / +6.4 | 0.93 mW | pass |
+| `alr_cd_mbprep` | 9,286 | +461.4 / +56.3 | +599.3 / +9.5 | 3.30 mW | pass |
+| `alr_cd_rank` | 2,973 | +702.2 / +41.5 | +995.6 / +8.3 | 0.50 mW | pass |
+| `alr_chroma_dc` | 10,712 | +76.6 / +41.4 | +676.5 / +6.5 | 4.20 mW | pass |
+| `alr_chroma_fill` | 12,556 | +301.6 / +45.1 | +529.3 / +9.2 | 2.61 mW | pass |
+| `alr_chroma_out` | 13,661 | +417.2 / +42.6 | +573.2 / +10.7 | 1.89 mW | pass |
+| `alr_chroma_pred` | 7,693 | +187.6 / +48.3 | +778.7 / +9.7 | 3.56 mW | pass |
+| `alr_chroma_transform` | 9,317 | +522.7 / +60.0 | +931.3 / +9.7 | 8.08 mW | pass |
+| `alr_fd_pred8` | 7,496 | +31.6 / +53.2 | +341.4 / +9.7 | 1.09 mW | pass |
+| `alr_fd_ref` | 8,054 | +316.8 / +52.8 | +843.2 / +10.8 | 6.23 mW | pass |
+| `alr_fd_sched` | 1,461 | +106.0 / +43.1 | +434.9 / +9.1 | 0.24 mW | pass |
+| `alr_se_read` | 15,645 | -48.4 / -756.7 (23) / +31.5 | +479.2 / -1.1 / -1.3 (2) | 7.41 mW | fail |
+| `alr_se_seq` | 2,295 | +315.1 / +39.9 | +643.4 / +9.1 | 0.49 mW | pass |
 
-`alr_nal` and `alr_fetch` at MAX_WIDTH 1920 did not finish after two attempts (see known issues). Blocks past
-40,000 cells are laid out unit by unit: `alr_cabac_hpc` as its range stage and its bin window,
-and `alr_fetch` at MAX_WIDTH 1920.
+The parts past 40,000 cells (the five of `alr_rec`, `alr_se_coef_buf`, `alr_se_prep` and
+`alr_chroma_quant`), the own logic of `alr_fd`, `alr_chroma`, `alr_rec`, `alr_se`, `alr_cabac` and
+`alr_top`, and the parts listed in `doc/timing.rst` (Not laid out) have no layout.
 
 ## Known issues
 
@@ -279,23 +298,33 @@ its reason.
   limited by the source reads, at 114 to 121 cycles per macroblock with the latency of the
   test's AXI memory, because three bursts in flight cannot cover it. The default build reads
   with eight.
-- `make pnr` (`doc/timing.rst`, Layout) passes for `alr_rc`, for `alr_nbr` in its second
-  attempt (hold repaired with a 30 ps margin and a higher limit on hold buffers) and for
-  `alr_regs` on the RTL before its read pointer move register, with the figures of the layout
-  table above. The present `alr_regs` and `alr_nal` have not been laid out. `alr_nal` has no
-  finished layout. The second of two earlier attempts, on a form that kept the writer's clock
-  while a chunk waited for ring space (withdrawn after it lost two slice NAL units in
-  `nal.bursty` with `SEED=3`), met setup and hold after global routing (+18.3 ps at WC), and
-  its router was killed by the kernel in its second pass when the shared machine ran out of
-  memory (9.0 GiB resident, 7,165 violations after the first pass). `alr_fetch` at MAX_WIDTH
-  1920 has no finished layout after two attempts. The `o_busy` paths are gone, but after clock
-  tree synthesis three read readies miss WC setup by up to 140.1 ps (-412.5 ps in total) from
-  the read addresses through the row-buffer arbiter to `o_cd_rb_ready`, port to port, which
-  needs an RTL change (a request register ahead of the arbiter), and global routing stopped
-  with a placement error (DPL-0036) at the first row-buffer bank. The range stage of
-  `alr_cabac_hpc` missed BC hold by 1.5 ps in its second attempt, before the flow's 10 ps hold
-  margin, and was not repeated. Its bin window was not laid out. The larger units are listed
-  with their cell counts in `doc/timing.rst` (Layout).
+- `make pnr` does not pass. The layouts of `alr_rc`, `alr_nbr` and the parts marked pass in the
+  layout table meet every check, but these blocks fail or have no layout (`doc/timing.rst`,
+  Layout):
+  - `alr_cabac_merge` misses WC setup by 368.0 ps from `i_coded` to `o_coded_pop`, a path between
+    registers inside `alr_cabac` that the part boundary turns into a port to port path.
+  - `alr_se_read` misses WC setup by 48.4 ps from the read data of its top line macro to
+    `o_item`, and BC hold by 1.1 ps. It needs a register after the macro read, not yet made.
+  - `alr_fetch` at MAX_WIDTH 1920 misses WC setup by 76.9 ps after global routing, from the read
+    addresses through the row-buffer arbiter to `o_fd_rb_ready`, port to port. Its hold now meets on
+    estimated wires. The path needs a request register ahead of the arbiter, an RTL change not
+    made, and its detailed router was stopped to leave memory to the other layouts. The earlier
+    settings met setup (+9.0 ps) but missed BC hold by 27.6 ps.
+  - `alr_nal` no longer has a path from `i_ring_rdptr` to `o_busy` (it missed WC setup by 28.4 ps
+    on it). On the present RTL it met setup and hold after global routing (+3.9 ps at WC), and
+    its detailed router had not finished when the results were taken.
+  - The bin window of `alr_cabac_hpc` met setup after global routing with a 20 ps setup repair
+    margin (+17.3 ps, against -3.1 ps before), and its detailed router had not finished when the
+    results were taken.
+  - The present `alr_regs` (with `o_ring_rdptr_moved`) has not been laid out. Its layout table
+    row is of the RTL before that register, and the whole-design `make synth` was last run on
+    that RTL too.
+  - The five parts of `alr_rec`, `alr_se_coef_buf`, `alr_se_prep` and `alr_chroma_quant` are past
+    40,000 cells with no part or size parameter and above the memory of one layout on the build
+    machine, and were not started. The own logic of `alr_fd`, `alr_chroma`, `alr_rec`, `alr_se`,
+    `alr_cabac` and `alr_top` is in no block of the list and has never been laid out.
+  - Twelve other parts were stopped in detailed routing when the machine ran short of memory, or
+    not started in the time available.
 - `alr_fetch` asks for its clock while a queued beat waits for the row-buffer arbiter and while
   an active line has a free burst slot, so `o_busy` stays high after a read error until the
   abort.
@@ -318,14 +347,14 @@ its reason.
   level, so the top-level gate-level test of the requirements is not done. The Icarus compiler
   needs about 18 GB for the 1.77 million cells of the whole-design netlist (it stopped at
   16 GB), above the 12 GiB one job may take on the shared build machine.
-- `.ci/run` took 53 min 6 s on a clean clone at commit `2808098` with an empty HOME and nothing
-  else running on the eight-core build machine, above its 45-minute limit. It passed (96 tests,
-  24 formal jobs, 82 mutant rows). An earlier run at commit `8460212` took 28 min 31 s. The jobs
-  that the commits between them touch take the same process time at both commits, and
-  `cabac_join` takes less (see `doc/verification.rst`, CI run), so no single job explains the
-  difference. `make lint`, `make elab` and `make test` were then changed to run their jobs side
-  by side (see the table above). `.ci/run` has not been run since that change, so its time is
-  not known.
+- `.ci/run` may exceed its 45-minute limit. It took 53 min 6 s on a clean clone at commit
+  `2808098` with an empty HOME and nothing else running on the eight-core build machine, against
+  28 min 31 s at commit `8460212`. The jobs that the commits between them touch take the same
+  process time at both commits, and `cabac_join` takes less (see `doc/verification.rst`, CI run),
+  so no single job explains the difference. `make lint`, `make elab` and `make test` now run
+  their jobs side by side (see the table above). The one run since, on a clean clone at commit
+  `037aa7a` with an empty HOME, passed (96 tests, 24 formal jobs, 82 mutant rows) in 64 min 9 s
+  while three to seven layouts ran beside it, so its time alone is not known.
 - `make coverage` runs outside CI, because it took 24 min at `JOBS=4`, more than `.ci/run` has
   left under its limit. Its run of 2026-12-22 at commit
   `9a8f000` passed. Every variant that compiles RTL passed, or missed only its listed targets,
