@@ -67,10 +67,11 @@ export PRE_GLOBAL_ROUTE_TCL = $(ALR_ROOT)/syn/pnr_hold.tcl
 # leaves 10 ps to spare.
 export HOLD_SLACK_MARGIN = 10
 
-# alr_nbr missed hold at BC by 12.8 ps on macro pins after routing with the 10 ps margin. The
-# routed clock reached the macros 8.8 ps later and the data 7.4 ps sooner than estimated, so that
-# block is repaired with 30 ps to spare, and its extra hold buffers need a higher limit.
-ifeq ($(UNIT),nbr)
+# alr_nbr missed hold at BC by 12.8 ps on macro pins after routing with the 10 ps margin, and
+# alr_fetch at MAX_WIDTH 1920 by up to 27.6 ps. In alr_nbr the routed clock reached the macros
+# 8.8 ps later and the data 7.4 ps sooner than estimated, so these blocks are repaired with 30 ps
+# to spare, and their extra hold buffers need a higher limit.
+ifneq ($(filter nbr fetch,$(UNIT)),)
 export HOLD_SLACK_MARGIN = 30
 export ALR_HOLD_BUFFER_PERCENT = 100
 endif
@@ -82,12 +83,9 @@ export SETUP_SLACK_MARGIN = 20
 export SKIP_LAST_GASP = 0
 endif
 
-# alr_fetch at MAX_WIDTH 1920 missed hold at BC by up to 27.6 ps after routing with the 10 ps
-# margin, so it is repaired like alr_nbr. Its 24 macros get a wider halo and the core more room,
-# because a repair buffer on a macro net found no free site near the macro pins (DPL-0036).
+# The 24 macros of alr_fetch get a wider halo and the core more room, because a repair buffer on
+# a macro net found no free site near the macro pins (DPL-0036).
 ifeq ($(UNIT),fetch)
-export HOLD_SLACK_MARGIN = 30
-export ALR_HOLD_BUFFER_PERCENT = 100
 export MACRO_PLACE_HALO = 5 5
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 6
@@ -101,7 +99,7 @@ export VERILOG_TOP_PARAMS = MAX_WIDTH 1920
 SIZE_TAG = _1920
 endif
 ifeq ($(UNIT),cabac_hpc_ctx)
-# the context store at its 460 contexts is 77,000 cells, above the memory of one layout here
+# the context store at its 460 contexts is 80,048 cells, above the memory of one layout here
 export VERILOG_TOP_PARAMS = CONTEXTS 128
 SIZE_TAG = _128
 endif
