@@ -479,6 +479,62 @@ WC and is given for information only.
      - 38
      - 6.7
      - pass
+   * - ``alr_nal``
+     - 29,888
+     - 4,345
+     - 41%
+     - +83.8 / 0
+     - +40.9 / 0
+     - +424.0 / 0
+     - +8.3 / 0
+     - 0
+     - 0
+     - 5.51
+     - 123
+     - 10.0
+     - pass
+   * - ``alr_cabac_hpc_window``
+     - 12,664
+     - 1,403
+     - 41%
+     - +35.7 / 0
+     - +44.2 / 0
+     - +496.0 / 0
+     - +10.9 / 0
+     - 0
+     - 0
+     - 6.18
+     - 111
+     - 4.7
+     - pass
+   * - ``alr_cabac_emit``
+     - 4,249
+     - 570
+     - 42%
+     - +31.0 / 0
+     - +39.0 / 0
+     - +706.5 / 0
+     - +7.3 / 0
+     - 0
+     - 0
+     - 0.60
+     - 16
+     - 1.9
+     - pass
+   * - ``alr_cabac_front``
+     - 3,119
+     - 361
+     - 44%
+     - +211.7 / 0
+     - +54.3 / 0
+     - +482.8 / 0
+     - +11.4 / 0
+     - 0
+     - 0
+     - 0.48
+     - 14
+     - 1.8
+     - pass
    * - ``alr_cabac_hpc_range``
      - 5,253
      - 629
@@ -506,6 +562,20 @@ WC and is given for information only.
      - 0.41
      - 13
      - 1.7
+     - fail
+   * - ``alr_cabac_pack``
+     - 2,826
+     - 306
+     - 50%
+     - -198.1 / -10772.1
+     - +39.7 / 0
+     - +291.6 / 0
+     - +8.6 / 0
+     - 0
+     - 0
+     - 0.15
+     - 13
+     - 1.6
      - fail
    * - ``alr_cd_blkprep``
      - 15,563
@@ -711,17 +781,15 @@ which has not been laid out.
 ``alr_nal`` wakes on the registered read pointer move of ``alr_regs`` and no longer compares
 ``i_ring_rdptr`` on the way to ``o_busy``. Before that change the layout missed WC setup by
 28.4 ps on that port to port path after routing, and by 52.1 ps after global routing in a run of
-this session. On the present RTL global routing met setup and hold on estimated wires, with +3.9 ps at WC on a
-path from a register through the burst issue decision of ``u_axi`` to ``o_busy``. Its detailed
-router had not finished when these results were taken (7,148 violations after its first pass),
-so the present ``alr_nal`` has no routed figure.
+this session. On the present RTL the routed layout meets every check, with +83.8 ps at WC setup, from
+``i_rst_n`` to ``o_busy``, and +8.3 ps at BC hold. Its detailed router took 7,148 violations
+after its first pass to none after its fourth, with 10.0 GiB at its peak.
 
 The bin window of ``alr_cabac_hpc`` missed WC setup by 3.1 ps on ``o_group[303]`` with the
 settings of the other blocks, and by 3.3 ps after global routing in a run of this session, on a
 path from ``entry_r`` through the context forwarding to the output. Its setup repair now aims
 20 ps above zero and keeps the last-gasp pass, and global routing then ends at +17.3 ps on
-estimated wires. Its detailed router had not finished when these results were taken (914 violations in its third
-pass), so it has no routed figure. A first run with these settings was stopped by the kernel in detailed
+estimated wires. The routed layout meets every check, with +35.7 ps at WC setup (from ``i_group_ready`` to a register) and +10.9 ps at BC hold. A first run with these settings was stopped by the kernel in detailed
 routing when the machine ran out of memory.
 
 ``alr_fetch`` at MAX_WIDTH 1920 routed with the 10 ps hold margin and missed BC hold by up to
@@ -741,13 +809,17 @@ The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC set
 after routing, so the present settings trade its hold and placement failures for this setup
 miss, and neither setting passes.
 
-Two parts fail on paths that the partition turns into port paths or that need an RTL change:
+Three parts fail on paths that the partition turns into port paths or that need an RTL change:
 
 * ``alr_cabac_merge`` misses WC setup by 368.0 ps on 23 endpoints, from ``i_coded`` to
   ``o_coded_pop``. Inside ``alr_cabac`` the coded input comes from the coded FIFO or straight
   from the registers of the stage before it, and the pop ends at that FIFO and at
   ``head_taken_r``, so the path runs between registers and meets in ``make synth
   SYN_UNIT=cabac``. Laid out alone it has 40% of the period.
+* ``alr_cabac_pack`` misses WC setup by 198.1 ps on 85 endpoints, from ``i_desc`` to
+  ``o_out_item``. Inside ``alr_cabac`` the descriptor comes from the descriptor FIFO or straight
+  from the registers of the stage before it, and the item is loaded into ``item_r``, so this path
+  too runs between registers of the unit.
 * ``alr_se_read`` misses WC setup by 48.4 ps on 23 endpoints, from the read data of a top line
   macro (``u_top_line``) through the neighbour decode to ``o_item``, and BC hold by 1.1 ps on two
   endpoints. The output has 70% of the period after the macro's own read time, and a register
@@ -778,10 +850,6 @@ counts are from ``make synth SYN_UNIT=<unit>``.
      - Misses WC setup by 76.9 ps after global routing on a port to port path through the bank
        arbiter, and its detailed router was stopped to leave the memory to the other layouts (see
        Results)
-   * - ``alr_nal``, the bin window of ``alr_cabac_hpc``
-     - 31,928, 13,232
-     - Met setup and hold after global routing. Their detailed routers had not finished when these
-       results were taken (see Results).
    * - ``alr_cd_load``, ``alr_fd_pred16``, ``alr_chroma_inverse``
      - 20,034, 16,749, 22,464
      - Stopped by the kernel in detailed routing, when the machine ran out of memory with several
@@ -794,10 +862,9 @@ counts are from ``make synth SYN_UNIT=<unit>``.
    * - ``alr_cd_engine``, ``alr_fd_fetch``, ``alr_fd_satd``, ``alr_chroma_sad``, ``alr_se_gen``
      - 36,642, 25,073, 39,739, 25,984, 41,962
      - Not started in the time available
-   * - ``alr_cabac_front``, ``alr_cabac_pack``, ``alr_cabac_emit``, ``alr_cabac_hold``,
-       ``alr_cabac_low``, ``alr_cabac_hpc_ctx`` at 128 contexts
-     - 3,161, 2,286, 4,322, 6,557, 8,180, and not measured at 128 contexts
-     - Not started in the time available
+   * - ``alr_cabac_hold``, ``alr_cabac_low``, ``alr_cabac_hpc_ctx`` at 128 contexts
+     - 6,557, 8,180, and not measured at 128 contexts
+     - Not finished in the time available
 
 The own logic of ``alr_fd`` (69,247 cells), ``alr_chroma`` (28,036), ``alr_rec`` (108,892),
 ``alr_se`` (39,496 with its item FIFOs), ``alr_cabac`` (27,075 with its two larger FIFOs) and

@@ -178,8 +178,13 @@ information. `make pnr` does not pass (see known issues).
 | `alr_rc` | 23,151 | +25.9 / +46.9 | +402.4 / +8.8 | 5.02 mW | pass |
 | `alr_nbr` | 6,016 | +61.8 / +93.8 | +400.7 / +3.7 | 10.00 mW | pass |
 | `alr_regs`, before `o_ring_rdptr_moved` | 20,392 | +74.2 / +53.7 | +500.4 / +10.8 | 2.34 mW | pass |
+| `alr_nal` | 29,888 | +83.8 / +40.9 | +424.0 / +8.3 | 5.51 mW | pass |
+| `alr_cabac_hpc_window` | 12,664 | +35.7 / +44.2 | +496.0 / +10.9 | 6.18 mW | pass |
+| `alr_cabac_emit` | 4,249 | +31.0 / +39.0 | +706.5 / +7.3 | 0.60 mW | pass |
+| `alr_cabac_front` | 3,119 | +211.7 / +54.3 | +482.8 / +11.4 | 0.48 mW | pass |
 | `alr_cabac_hpc_range` | 5,253 | +32.6 / +44.0 | +608.4 / +9.8 | 1.89 mW | pass |
 | `alr_cabac_merge` | 3,053 | -368.0 / -997.5 (23) / +36.8 | +211.4 / +8.6 | 0.41 mW | fail |
+| `alr_cabac_pack` | 2,826 | -198.1 / -10772.1 (85) / +39.7 | +291.6 / +8.6 | 0.15 mW | fail |
 | `alr_cd_blkprep` | 15,563 | +200.2 / +64.1 | +577.0 / +11.6 | 7.47 mW | pass |
 | `alr_cd_decide` | 3,013 | +490.7 / +36.2 | +649.4 / +6.4 | 0.93 mW | pass |
 | `alr_cd_mbprep` | 9,286 | +461.4 / +56.3 | +599.3 / +9.5 | 3.30 mW | pass |
@@ -298,24 +303,22 @@ its reason.
   limited by the source reads, at 114 to 121 cycles per macroblock with the latency of the
   test's AXI memory, because three bursts in flight cannot cover it. The default build reads
   with eight.
-- `make pnr` does not pass. The layouts of `alr_rc`, `alr_nbr` and the parts marked pass in the
-  layout table meet every check, but these blocks fail or have no layout (`doc/timing.rst`,
-  Layout):
+- `make pnr` does not pass. The layouts of `alr_nal` (waking on the registered read pointer
+  move, so that no path runs from `i_ring_rdptr` to `o_busy`), of the bin window of
+  `alr_cabac_hpc` (repaired with a 20 ps setup margin), of `alr_rc`, `alr_nbr` and of the parts
+  marked pass in the layout table meet every check, but these blocks fail or have no layout
+  (`doc/timing.rst`, Layout):
   - `alr_cabac_merge` misses WC setup by 368.0 ps from `i_coded` to `o_coded_pop`, a path between
     registers inside `alr_cabac` that the part boundary turns into a port to port path.
+  - `alr_cabac_pack` misses WC setup by 198.1 ps from `i_desc` to `o_out_item`, likewise a path
+    between registers of `alr_cabac` cut by the part boundary.
   - `alr_se_read` misses WC setup by 48.4 ps from the read data of its top line macro to
     `o_item`, and BC hold by 1.1 ps. It needs a register after the macro read, not yet made.
   - `alr_fetch` at MAX_WIDTH 1920 misses WC setup by 76.9 ps after global routing, from the read
-    addresses through the row-buffer arbiter to `o_fd_rb_ready`, port to port. Its hold now meets on
-    estimated wires. The path needs a request register ahead of the arbiter, an RTL change not
+    addresses through the row-buffer arbiter to `o_fd_rb_ready`, port to port. Its hold now meets
+    on estimated wires. The path needs a request register ahead of the arbiter, an RTL change not
     made, and its detailed router was stopped to leave memory to the other layouts. The earlier
     settings met setup (+9.0 ps) but missed BC hold by 27.6 ps.
-  - `alr_nal` no longer has a path from `i_ring_rdptr` to `o_busy` (it missed WC setup by 28.4 ps
-    on it). On the present RTL it met setup and hold after global routing (+3.9 ps at WC), and
-    its detailed router had not finished when the results were taken.
-  - The bin window of `alr_cabac_hpc` met setup after global routing with a 20 ps setup repair
-    margin (+17.3 ps, against -3.1 ps before), and its detailed router had not finished when the
-    results were taken.
   - The present `alr_regs` (with `o_ring_rdptr_moved`) has not been laid out. Its layout table
     row is of the RTL before that register, and the whole-design `make synth` was last run on
     that RTL too.
@@ -323,8 +326,8 @@ its reason.
     40,000 cells with no part or size parameter and above the memory of one layout on the build
     machine, and were not started. The own logic of `alr_fd`, `alr_chroma`, `alr_rec`, `alr_se`,
     `alr_cabac` and `alr_top` is in no block of the list and has never been laid out.
-  - Twelve other parts were stopped in detailed routing when the machine ran short of memory, or
-    not started in the time available.
+  - The other parts listed there were stopped in detailed routing when the machine ran short of
+    memory, or not finished in the time available.
 - `alr_fetch` asks for its clock while a queued beat waits for the row-buffer arbiter and while
   an active line has a free burst slot, so `o_busy` stays high after a read error until the
   abort.
