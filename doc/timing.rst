@@ -549,6 +549,20 @@ WC and is given for information only.
      - 20
      - 2.0
      - pass
+   * - ``alr_cabac_low``
+     - 9,546
+     - 1,078
+     - 47%
+     - -38.0 / -1400.7
+     - +45.0 / 0
+     - +662.3 / 0
+     - +9.8 / 0
+     - 0
+     - 0
+     - 4.75
+     - 27
+     - 2.9
+     - fail
    * - ``alr_cabac_merge``
      - 3,053
      - 367
@@ -809,7 +823,7 @@ The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC set
 after routing, so the present settings trade its hold and placement failures for this setup
 miss, and neither setting passes.
 
-Three parts fail on paths that the partition turns into port paths or that need an RTL change:
+Four parts fail on paths that the partition turns into port paths or that need an RTL change:
 
 * ``alr_cabac_merge`` misses WC setup by 368.0 ps on 23 endpoints, from ``i_coded`` to
   ``o_coded_pop``. Inside ``alr_cabac`` the coded input comes from the coded FIFO or straight
@@ -820,6 +834,10 @@ Three parts fail on paths that the partition turns into port paths or that need 
   ``o_out_item``. Inside ``alr_cabac`` the descriptor comes from the descriptor FIFO or straight
   from the registers of the stage before it, and the item is loaded into ``item_r``, so this path
   too runs between registers of the unit.
+* ``alr_cabac_low`` misses WC setup by 38.0 ps on 76 endpoints, from ``i_seg`` into the sum
+  register ``sum_r``, an input to register path with 70% of the period. Whether it is the same
+  path inside ``alr_cabac``, where ``i_seg`` comes from ``alr_cabac_merge``, has not been worked
+  out.
 * ``alr_se_read`` misses WC setup by 48.4 ps on 23 endpoints, from the read data of a top line
   macro (``u_top_line``) through the neighbour decode to ``o_item``, and BC hold by 1.1 ps on two
   endpoints. The output has 70% of the period after the macro's own read time, and a register
@@ -859,12 +877,13 @@ counts are from ``make synth SYN_UNIT=<unit>``.
      - Stopped in detailed routing to leave the memory to ``alr_nal``, ``alr_fetch`` and the bin
        window. ``alr_se_byp_queue`` had 13,030 violations after its first pass and
        ``alr_se_reg_queue`` about 2,400 in its fourth. Not repeated in the time available.
-   * - ``alr_cd_engine``, ``alr_fd_fetch``, ``alr_fd_satd``, ``alr_chroma_sad``, ``alr_se_gen``
-     - 36,642, 25,073, 39,739, 25,984, 41,962
+   * - ``alr_cd_engine``, ``alr_fd_fetch``, ``alr_fd_satd``, ``alr_se_gen``
+     - 36,642, 25,073, 39,739, 41,962
      - Not started in the time available
-   * - ``alr_cabac_hold``, ``alr_cabac_low``, ``alr_cabac_hpc_ctx`` at 128 contexts
-     - 6,557, 8,180, and not measured at 128 contexts
-     - Not finished in the time available
+   * - ``alr_cabac_hold``, ``alr_cabac_hpc_ctx`` at 128 contexts, ``alr_chroma_sad``, and
+       ``alr_regs`` with ``o_ring_rdptr_moved``
+     - 6,557, not measured at 128 contexts, 25,984, 19,126
+     - Stopped in detailed routing at the end of the time available
 
 The own logic of ``alr_fd`` (69,247 cells), ``alr_chroma`` (28,036), ``alr_rec`` (108,892),
 ``alr_se`` (39,496 with its item FIFOs), ``alr_cabac`` (27,075 with its two larger FIFOs) and
@@ -879,5 +898,5 @@ Not run
   ``i_chroma_wr_data`` to the write data of an ``alr_nbr`` macro, whose hold time is longer.
 * ``make pnr`` was not run as one command over all of ``PNR_UNITS``. Its blocks were run one by
   one with ``PNR_UNIT``, several side by side, as Results describes. The blocks of "Not laid out"
-  were not finished, and the present ``alr_regs`` was not laid out.
+  were not finished, and the present ``alr_regs`` was not laid out to the end.
 * The gate-level simulation of the synthesized netlists is described in the verification manual.

@@ -183,6 +183,7 @@ information. `make pnr` does not pass (see known issues).
 | `alr_cabac_emit` | 4,249 | +31.0 / +39.0 | +706.5 / +7.3 | 0.60 mW | pass |
 | `alr_cabac_front` | 3,119 | +211.7 / +54.3 | +482.8 / +11.4 | 0.48 mW | pass |
 | `alr_cabac_hpc_range` | 5,253 | +32.6 / +44.0 | +608.4 / +9.8 | 1.89 mW | pass |
+| `alr_cabac_low` | 9,546 | -38.0 / -1400.7 (76) / +45.0 | +662.3 / +9.8 | 4.75 mW | fail |
 | `alr_cabac_merge` | 3,053 | -368.0 / -997.5 (23) / +36.8 | +211.4 / +8.6 | 0.41 mW | fail |
 | `alr_cabac_pack` | 2,826 | -198.1 / -10772.1 (85) / +39.7 | +291.6 / +8.6 | 0.15 mW | fail |
 | `alr_cd_blkprep` | 15,563 | +200.2 / +64.1 | +577.0 / +11.6 | 7.47 mW | pass |
@@ -312,6 +313,8 @@ its reason.
     registers inside `alr_cabac` that the part boundary turns into a port to port path.
   - `alr_cabac_pack` misses WC setup by 198.1 ps from `i_desc` to `o_out_item`, likewise a path
     between registers of `alr_cabac` cut by the part boundary.
+  - `alr_cabac_low` misses WC setup by 38.0 ps from `i_seg` into its sum register, an input to
+    register path not yet analysed.
   - `alr_se_read` misses WC setup by 48.4 ps from the read data of its top line macro to
     `o_item`, and BC hold by 1.1 ps. It needs a register after the macro read, not yet made.
   - `alr_fetch` at MAX_WIDTH 1920 misses WC setup by 76.9 ps after global routing, from the read
