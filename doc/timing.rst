@@ -535,6 +535,20 @@ WC and is given for information only.
      - 14
      - 1.8
      - pass
+   * - ``alr_cabac_hold``
+     - 7,198
+     - 3,822
+     - 41%
+     - +323.5 / 0
+     - +34.1 / 0
+     - +550.0 / 0
+     - -6.7 / -9.0
+     - 0
+     - 0
+     - 15.10
+     - 35
+     - 5.0
+     - fail
    * - ``alr_cabac_hpc_range``
      - 5,253
      - 629
@@ -823,7 +837,8 @@ The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC set
 after routing, so the present settings trade its hold and placement failures for this setup
 miss, and neither setting passes.
 
-Four parts fail on paths that the partition turns into port paths or that need an RTL change:
+Five parts fail, on paths that the partition turns into port paths, on paths that need an RTL
+change, or on macro hold:
 
 * ``alr_cabac_merge`` misses WC setup by 368.0 ps on 23 endpoints, from ``i_coded`` to
   ``o_coded_pop``. Inside ``alr_cabac`` the coded input comes from the coded FIFO or straight
@@ -838,6 +853,9 @@ Four parts fail on paths that the partition turns into port paths or that need a
   register ``sum_r``, an input to register path with 70% of the period. Whether it is the same
   path inside ``alr_cabac``, where ``i_seg`` comes from ``alr_cabac_merge``, has not been worked
   out.
+* ``alr_cabac_hold`` misses BC hold by 6.7 ps on two endpoints, from ``write_addr_r`` to a pin
+  of a hold RAM macro, with the 10 ps hold margin. The macro blocks ``alr_nbr`` and ``alr_fetch``
+  are repaired with 30 ps for this reason, and that setting has not been tried on this part.
 * ``alr_se_read`` misses WC setup by 48.4 ps on 23 endpoints, from the read data of a top line
   macro (``u_top_line``) through the neighbour decode to ``o_item``, and BC hold by 1.1 ps on two
   endpoints. The output has 70% of the period after the macro's own read time, and a register
@@ -880,9 +898,9 @@ counts are from ``make synth SYN_UNIT=<unit>``.
    * - ``alr_cd_engine``, ``alr_fd_fetch``, ``alr_fd_satd``, ``alr_se_gen``
      - 36,642, 25,073, 39,739, 41,962
      - Not started in the time available
-   * - ``alr_cabac_hold``, ``alr_cabac_hpc_ctx`` at 128 contexts, ``alr_chroma_sad``, and
-       ``alr_regs`` with ``o_ring_rdptr_moved``
-     - 6,557, not measured at 128 contexts, 25,984, 19,126
+   * - ``alr_cabac_hpc_ctx`` at 128 contexts, ``alr_chroma_sad``, and ``alr_regs`` with
+       ``o_ring_rdptr_moved``
+     - not measured at 128 contexts, 25,984, 19,126
      - Stopped in detailed routing at the end of the time available
 
 The own logic of ``alr_fd`` (69,247 cells), ``alr_chroma`` (28,036), ``alr_rec`` (108,892),

@@ -182,6 +182,7 @@ information. `make pnr` does not pass (see known issues).
 | `alr_cabac_hpc_window` | 12,664 | +35.7 / +44.2 | +496.0 / +10.9 | 6.18 mW | pass |
 | `alr_cabac_emit` | 4,249 | +31.0 / +39.0 | +706.5 / +7.3 | 0.60 mW | pass |
 | `alr_cabac_front` | 3,119 | +211.7 / +54.3 | +482.8 / +11.4 | 0.48 mW | pass |
+| `alr_cabac_hold` | 7,198 | +323.5 / +34.1 | +550.0 / -6.7 / -9.0 (2) | 15.10 mW | fail |
 | `alr_cabac_hpc_range` | 5,253 | +32.6 / +44.0 | +608.4 / +9.8 | 1.89 mW | pass |
 | `alr_cabac_low` | 9,546 | -38.0 / -1400.7 (76) / +45.0 | +662.3 / +9.8 | 4.75 mW | fail |
 | `alr_cabac_merge` | 3,053 | -368.0 / -997.5 (23) / +36.8 | +211.4 / +8.6 | 0.41 mW | fail |
@@ -315,6 +316,8 @@ its reason.
     between registers of `alr_cabac` cut by the part boundary.
   - `alr_cabac_low` misses WC setup by 38.0 ps from `i_seg` into its sum register, an input to
     register path not yet analysed.
+  - `alr_cabac_hold` misses BC hold by 6.7 ps on two macro pins with the 10 ps hold
+    margin. The 30 ps margin of the other macro blocks has not been tried on it.
   - `alr_se_read` misses WC setup by 48.4 ps from the read data of its top line macro to
     `o_item`, and BC hold by 1.1 ps. It needs a register after the macro read, not yet made.
   - `alr_fetch` at MAX_WIDTH 1920 misses WC setup by 76.9 ps after global routing, from the read
