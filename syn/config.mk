@@ -83,20 +83,18 @@ export SETUP_SLACK_MARGIN = 20
 export SKIP_LAST_GASP = 0
 endif
 
-# The 24 macros of alr_fetch get a wider halo and the core more room, because a repair buffer on
-# a macro net found no free site near the macro pins (DPL-0036).
-ifeq ($(UNIT),fetch)
-export MACRO_PLACE_HALO = 5 5
-export MACRO_ROWS_HALO_X = 6
-export MACRO_ROWS_HALO_Y = 6
-export CORE_UTILIZATION = 35
-endif
-
 ifdef LAYOUT
 ifeq ($(UNIT),fetch)
 # the row buffer at MAX_WIDTH 7680 is 92 macros, too large for one layout
 export VERILOG_TOP_PARAMS = MAX_WIDTH 1920
 SIZE_TAG = _1920
+
+# The 24 macros get a wider halo and the core more room, because a repair buffer on a macro net
+# found no free site near the macro pins (DPL-0036).
+export MACRO_PLACE_HALO = 5 5
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
+export CORE_UTILIZATION = 35
 endif
 ifeq ($(UNIT),cabac_hpc_ctx)
 # the context store at its 460 contexts is 80,048 cells, above the memory of one layout here
