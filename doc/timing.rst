@@ -807,35 +807,36 @@ The ``alr_rc`` and ``alr_nbr`` rows were taken earlier on the same RTL and setti
 which has not been laid out.
 
 ``alr_nal`` wakes on the registered read pointer move of ``alr_regs`` and no longer compares
-``i_ring_rdptr`` on the way to ``o_busy``. Before that change the layout missed WC setup by
-28.4 ps on that port to port path after routing, and by 52.1 ps after global routing in a run of
-this session. On the present RTL the routed layout meets every check, with +83.8 ps at WC setup, from
-``i_rst_n`` to ``o_busy``, and +8.3 ps at BC hold. Its detailed router took 7,148 violations
-after its first pass to none after its fourth, with 10.0 GiB at its peak.
+``i_ring_rdptr`` on the way to ``o_busy``. Before that change the layout missed WC setup by 28.4 ps
+on that port to port path after routing, and by 52.1 ps after global routing in a run of this
+session. On the present RTL the routed layout meets every check, with +83.8 ps at WC setup, from
+``i_rst_n`` to ``o_busy``, and +8.3 ps at BC hold. Its detailed router took 7,148 violations after
+its first pass to none after its fourth, with 10.0 GiB at its peak.
 
-The bin window of ``alr_cabac_hpc`` missed WC setup by 3.1 ps on ``o_group[303]`` with the
-settings of the other blocks, and by 3.3 ps after global routing in a run of this session, on a
-path from ``entry_r`` through the context forwarding to the output. Its setup repair now aims
-20 ps above zero and keeps the last-gasp pass, and global routing then ends at +17.3 ps on
-estimated wires. The routed layout meets every check, with +35.7 ps at WC setup (from ``i_group_ready`` to a register) and +10.9 ps at BC hold. A first run with these settings was stopped by the kernel in detailed
+The bin window of ``alr_cabac_hpc`` missed WC setup by 3.1 ps on ``o_group[303]`` with the settings
+of the other blocks, and by 3.3 ps after global routing in a run of this session, on a path from
+``entry_r`` through the context forwarding to the output. Its setup repair now aims 20 ps above zero
+and keeps the last-gasp pass, and global routing then ends at +17.3 ps on estimated wires. The
+routed layout meets every check, with +35.7 ps at WC setup (from ``i_group_ready`` to a register)
+and +10.9 ps at BC hold. A first run with these settings was stopped by the kernel in detailed
 routing when the machine ran out of memory.
 
-``alr_fetch`` at MAX_WIDTH 1920 routed with the 10 ps hold margin and missed BC hold by up to
-27.6 ps on 19 endpoints. A run with a 50 ps margin found 3,604 hold endpoints after clock tree
-synthesis and could not raise the worst of them, the chip enable (``ce_in``) of a row buffer
-macro, above -145.2 ps in 2,070 iterations and 3,397 buffers. That chip enable comes from the
-read requests at the ports through the bank arbiter, whose setup leaves little room for hold
-buffers. Its global routing then stopped with a placement error (DPL-0036) on a slew repair
-buffer at a net of the second row buffer bank. The present settings give the 24 macros a 5 µm
-halo, rows 6 µm away and a 35% utilization, with a 30 ps hold margin. With these settings global routing completed, and hold met on estimated wires (+11.4 ps at BC,
-after 5,296 hold buffers at clock tree synthesis and 742 after global routing). WC setup missed
-by 76.9 ps (-141.6 ps in total) from ``i_chroma_rb_addr[13]`` through the bank arbiter to
-``o_fd_rb_ready``, port to port, because the ready of one reader depends on the addresses of the
-others. That path needs an RTL change, for example a request register ahead of the arbiter, which
-has not been made. Its detailed router was stopped to leave the memory to the other layouts.
-The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC setup with +9.0 ps
-after routing, so the present settings trade its hold and placement failures for this setup
-miss, and neither setting passes.
+``alr_fetch`` at MAX_WIDTH 1920 routed with the 10 ps hold margin and missed BC hold by up to 27.6
+ps on 19 endpoints. A run with a 50 ps margin found 3,604 hold endpoints after clock tree synthesis
+and could not raise the worst of them, the chip enable (``ce_in``) of a row buffer macro, above
+-145.2 ps in 2,070 iterations and 3,397 buffers. That chip enable comes from the read requests at
+the ports through the bank arbiter, whose setup leaves little room for hold buffers. Its global
+routing then stopped with a placement error (DPL-0036) on a slew repair buffer at a net of the
+second row buffer bank. The present settings give the 24 macros a 5 µm halo, rows 6 µm away and a
+35% utilization, with a 30 ps hold margin. With these settings global routing completed, and hold
+met on estimated wires (+11.4 ps at BC, after 5,296 hold buffers at clock tree synthesis and 742
+after global routing). WC setup missed by 76.9 ps (-141.6 ps in total) from ``i_chroma_rb_addr[13]``
+through the bank arbiter to ``o_fd_rb_ready``, port to port, because the ready of one reader depends
+on the addresses of the others. That path needs an RTL change, for example a request register ahead
+of the arbiter, which has not been made. Its detailed router was stopped to leave the memory to the
+other layouts. The run with the 10 ps margin, 40% utilization and the 2 µm halo had met WC setup
+with +9.0 ps after routing, so the present settings trade its hold and placement failures for this
+setup miss, and neither setting passes.
 
 Five parts fail, on paths that the partition turns into port paths, on paths that need an RTL
 change, or on macro hold:
